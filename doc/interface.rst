@@ -1,0 +1,615 @@
+=====================================
+Villarrica-DPD interface specification
+=====================================
+
+1. Design
+=========
+
+Villarrica-DPD linearizes the transmit path of an eight-carrier uplink. One
+complex sample enters on AXI4-Stream in every clock cycle, passes two
+crest-factor reduction (CFR) passes and the predistortion actuator, and
+leaves on the DAC port a fixed number of cycles later. The adaptation loop
+captures the actuator input and the observation ADC feedback and computes new
+actuator coefficients. APB4 reaches every register, the coefficient banks and
+the capture memories.
+
+The block has one clock and one reset domain. The reset input is asserted
+asynchronously and released through a synchronizer. Everything in this
+document is stated at the ports, so that the reference model and the tests
+can be written from it alone.
+
+1.1 Build parameters
+--------------------
+
+The top level ``vl_top`` takes four parameters. The default build is the one
+that is delivered. Other values are built by tests only.
+
+=================  =========  =================  ==================================
+Parameter          Default    Range              Meaning
+=================  =========  =================  ==================================
+``NUM_CARRIERS``   8          1 to 8             carriers with registers and NCOs
+``DPD_ORDER``      7          3 to 9             nonlinear order ``K``
+``DPD_MEMORY``     4          1 to 6             memory depth ``M``
+``CAP_DEPTH``      4096       1024 to 8192       capture length, a power of two
+=================  =========  =================  ==================================
+
+2. Ports
+========
+
+The ports are listed below. All inputs are sampled and all outputs change on
+the rising edge of ``clk``. Every output is driven from a flip-flop.
+
+================  ====  =====  =====================================================
+Port              Dir   Width  Description
+================  ====  =====  =====================================================
+``clk``           in    1      clock, 480 MHz, one sample per cycle
+``rst_n``         in    1      asynchronous reset, active low
+``s_axis_tvalid`` in    1      input sample valid
+``s_axis_tready`` out   1      input ready
+``s_axis_tdata``  in    32     I in [15:0], Q in [31:16], two's complement Q1.15
+``dac_valid``     out   1      DAC sample valid
+``dac_i``         out   16     DAC I, two's complement Q1.15
+``dac_q``         out   16     DAC Q, two's complement Q1.15
+``adc_valid``     in    1      feedback sample valid
+``adc_i``         in    14     feedback I, two's complement
+``adc_q``         in    14     feedback Q, two's complement
+``psel``          in    1      APB select
+``penable``       in    1      APB enable
+``pwrite``        in    1      APB write
+``paddr``         in    12     APB byte address, bits [1:0] ignored
+``pwdata``        in    32     APB write data
+``pstrb``         in    4      APB byte strobes
+``pprot``         in    3      APB protection, ignored
+``pready``        out   1      APB ready
+``prdata``        out   32     APB read data
+``pslverr``       out   1      APB error response
+``irq``           out   1      interrupt, level, active high
+================  ====  =====  =====================================================
+
+2.1 Reset
+---------
+
+While ``rst_n`` is low, and for up to three cycles after it rises, the block
+is in reset. ``s_axis_tready``, ``pready``, ``dac_valid``, ``dac_i``,
+``dac_q`` and ``irq`` are low, ``prdata`` is zero and ``pslverr`` is low.
+No transfer is accepted on either port and the feedback port is ignored.
+Every register takes its reset value. The coefficient bank 0 holds the
+identity set and is active and committed, bank 1 holds zeros, both pulse banks
+are invalid and the frame counter is at zero.
+
+A reset asserted in mid-traffic discards every sample in the pipeline. After
+release the DAC port presents invalid, zero samples until the first accepted
+sample has passed the pipeline. An APB transfer whose setup phase is in the
+first cycle out of reset completes normally.
+
+2.2 Input
+---------
+
+``s_axis_tready`` is high in every cycle out of reset in which ``CTRL.ENABLE``
+is set. The block never applies back-pressure otherwise. Each cycle with
+``s_axis_tready`` high is one sample slot. A slot with ``s_axis_tvalid`` high
+carries the sample. A slot with ``s_axis_tvalid`` low is an underflow. It
+carries a zero sample marked invalid and increments the ``UNDERFLOW``
+counter. A cycle with ``s_axis_tready`` low is also an invalid slot but is
+not counted.
+
+Slots and rising edges are numbered from the end of reset. Edge 0 ends the
+first cycle in which the block is out of reset, which is the first cycle with
+``s_axis_tready`` high when ``CTRL.ENABLE`` keeps its reset value. Slot ``s``
+is the slot sampled at edge ``s``. The numbering runs on whether or not
+``CTRL.ENABLE`` is set.
+
+2.3 DAC port
+------------
+
+The DAC port presents one slot per cycle and cannot be stalled. Slot ``s`` is
+presented in the cycle that starts at rising edge ``s + 481``
+(``VL_TOP_LAT``). The latency is the same with and without DPD bypass and for
+every register setting. An invalid slot leaves with ``dac_valid`` low and
+``dac_i`` and ``dac_q`` zero.
+
+2.4 Feedback port
+-----------------
+
+``adc_valid``, ``adc_i`` and ``adc_q`` carry the observation receiver
+samples, one per cycle. The port has no ready signal. Samples are used only by
+the capture unit. A cycle with ``adc_valid`` low inside a capture rejects that
+capture. A sample whose I or Q equals the most positive or most negative
+14-bit code is counted as clipped.
+
+2.5 APB
+-------
+
+The slave follows APB4. Every transfer has exactly one wait state: ``pready``
+is low in the first access cycle and high in the second, in which the transfer
+completes. Transfers to ``CAP_DATA`` may have up to four wait states.
+``pslverr`` is valid in the completing cycle. A transfer with ``pslverr`` high
+changes no state. ``pprot`` is not used.
+
+A write updates only the bytes whose strobe is set. A field that spans
+several bytes is taken as a whole word from the register's current value with
+the strobed bytes replaced. A write command (``CMD``) acts only on the bits in
+strobed bytes. A write to a read-only register returns ``pslverr``. Every
+address not listed in section 8 returns ``pslverr`` on read and on write.
+
+3. Frames and timing of changes
+===============================
+
+The frame counter advances once per slot and wraps every ``2^FRAME_LOG2``
+slots. Slot ``s`` is a frame start when ``s mod 2^FRAME_LOG2 = 0``, so slot 0
+is a frame start. A write to ``FRAME`` takes effect at once. The next frame
+start is then the next slot whose index is a multiple of the new length.
+
+Changes are applied at one of two kinds of point.
+
+* At a frame start. The CFR threshold and window (``CFR_CFG``), ``CFR_EN``,
+  the pulse bank swap of a carrier commit and the active carrier registers
+  are sampled in the cycle of the frame-start slot ``F``. They apply to every
+  peak whose sample is in slot ``F`` or later, in both passes, and to no peak
+  of an earlier slot. The registers are sampled at edge ``F-1``, so a write
+  that completes at edge ``F-1`` or ``F`` is first seen by the next frame
+  start.
+* At one sample boundary. ``DPD_BYPASS``, ``LIM_EN``, ``LIM_CFG`` and a
+  coefficient bank swap apply from one slot ``S`` on. Every output slot before
+  ``S`` uses the old setting and every slot from ``S`` on uses the new one.
+  For a write or swap that completes at rising edge ``c``, ``S`` lies in the
+  range ``c - 420`` to ``c + 20``. The position within that range is
+  implementation-defined.
+
+4. Crest-factor reduction
+=========================
+
+Two identical passes run in series. Each pass finds peaks in its own input
+``x`` and subtracts scaled cancellation pulses from it. Pass 2 works on the
+output of pass 1. Both passes use the threshold, window, pulse bank and
+enable that were in force at the frame start of the peak's slot (section 3).
+
+4.1 Magnitude and phase
+-----------------------
+
+Every slot's sample goes through a vectoring CORDIC. All CORDIC values are
+20-bit two's complement and hold four times the sample value. For an input
+``(I, Q)``:
+
+#. ``x0 = 4*I``, ``y0 = 4*Q``, ``z0 = 0``. When ``x0 < 0``, ``x0 = -4*I``,
+   ``y0 = -4*Q`` and ``z0 = 32768``.
+#. For ``i = 0..15``: when ``y_i >= 0``, ``x = x + (y >>> i)``,
+   ``y = y - (x >>> i)``, ``z = z + A[i]``. Otherwise ``x = x - (y >>> i)``,
+   ``y = y + (x >>> i)``, ``z = z - A[i]``. Both updates use the values
+   before the iteration. ``>>>`` is an arithmetic shift right.
+#. The magnitude ``m`` is the final ``x`` and the phase ``phi`` is the final
+   ``z`` modulo 2^16 (full circle = 65536).
+
+The angle table ``A[i] = round(atan(2^-i) * 65536 / (2*pi))`` is
+8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0.
+
+The rotation CORDIC turns a vector ``(x0, 0)`` by an angle ``a``. When
+``a[15] != a[14]``, ``x0`` is negated and ``a = a - 32768`` modulo 2^16. Then
+for ``i = 0..15``, with ``z`` read as a signed 16-bit value: when ``z >= 0``,
+``x = x - (y >>> i)``, ``y = y + (x >>> i)``, ``z = z - A[i]``. Otherwise
+``x = x + (y >>> i)``, ``y = y - (x >>> i)``, ``z = z + A[i]``.
+
+4.2 Peak search and qualification
+---------------------------------
+
+With ``T`` the threshold and ``W`` the window of the slot's context (``W``
+from 1 to 8), slot ``n`` holds a qualified peak when all of these hold:
+
+* the context is active (``CFR_EN`` set and its pulse bank valid),
+* ``m[n] > m[n-k]`` for ``k = 1..W`` and ``m[n] >= m[n+k]`` for ``k = 1..W``,
+* ``m[n] > Tc`` with ``Tc = (T * 26981) >> 12``.
+
+An invalid slot has ``m = 0`` and is never a peak. Slots before slot 0 count
+as ``m = 0``.
+
+4.3 Excess
+----------
+
+The excess of a peak is ``e = x[n] - c`` with
+``Tr = (T * 39797) >> 14``, ``(cx, cy)`` the rotation of ``(Tr, 0)`` by
+``phi[n]``, and ``c = ((cx + 2) >>> 2, (cy + 2) >>> 2)``. Each component of
+``e`` is saturated to 16 bits.
+
+4.4 Allocation
+--------------
+
+Qualified peaks are handled in slot order. Each pass has six generators. A
+generator that starts for the peak of slot ``n`` is busy for the peaks of
+slots ``n+1`` to ``n+254`` and free again from slot ``n+255``. A peak goes to
+the lowest-numbered free generator. When all six are busy the peak is
+unserved: it is not cancelled and it increments the pass's ``UNSERVED``
+counter. Every qualified peak is either served exactly once or counted exactly
+once.
+
+4.5 Cancellation
+----------------
+
+A served peak in slot ``n`` with excess ``e`` and pulse bank ``b`` adds the
+term ``g[n+t]`` for ``t = -127..127``:
+
+* ``P[t] = p_b[t]`` for ``t >= 0`` and ``P[t] = conj(p_b[-t])`` for ``t < 0``,
+  where ``p_b[t]`` are the 128 stored taps of bank ``b`` (Q2.14).
+* ``g_re = (e_re*P_re - e_im*P_im + 8192) >>> 14`` and
+  ``g_im = (e_re*P_im + e_im*P_re + 8192) >>> 14``, computed exactly.
+
+The pass output of slot ``n`` is ``y[n] = sat16(x[n] - sum(g))``, summed over
+every served peak of that pass that covers slot ``n``, and computed per
+component. An invalid slot has ``y = 0`` and stays invalid. The removed signal
+of the pass is ``x[n] - y[n]``. Pass 2 adds the removed signal of pass 1 for
+the same slot, so the exported ``r`` is the total removed by both passes
+(18-bit two's complement).
+
+Pass 1 takes slot ``s`` in the cycle after edge ``s`` and presents it to pass
+2 ``VL_PASS_LAT`` (200) cycles later. Pass 2 presents it to the actuator 200
+cycles after that.
+
+5. Pulse synthesis and carrier commit
+=====================================
+
+5.1 Weights
+-----------
+
+At a carrier commit each enabled carrier ``c`` (shadow ``ENABLE`` set) gets
+the weight ``w_c = floor(B_c * 16384 / SB)`` in Q2.14, where ``B_c`` is its
+shadow EVM budget and ``SB`` the sum of the shadow budgets of all enabled
+carriers. A disabled carrier has weight zero. When ``SB`` is zero every weight
+is zero. The weights take effect, and read back in ``WEIGHT``, at the frame
+start that applies the commit.
+
+5.2 Composite pulse
+-------------------
+
+The pulse for the new bank is built from the shadow frequency word ``f_c``,
+pulse class ``k_c`` and weight of each enabled carrier:
+
+* ``p[0] = (16384, 0)``.
+* For ``t = 1..127``, per enabled carrier:
+  ``a = (w_c * h[k_c][t] + 8192) >>> 14``,
+  ``theta = (t * f_c) mod 2^32``,
+  ``j = ((theta + 2^21) >> 22) mod 1024``,
+  ``p_re += (a * COS[j] + 8192) >>> 14`` and
+  ``p_im += (a * SIN[j] + 8192) >>> 14``. Each sum starts at zero and is
+  saturated to 16 bits at the end.
+
+``COS[j] = round(16384*cos(2*pi*j/1024))`` and
+``SIN[j] = round(16384*sin(2*pi*j/1024))``, with ``round`` to the nearest
+integer and halves away from zero. The prototype of class ``k`` is
+``h[k][t] = round(16384 * sinc(2*f_k*t) * kaiser(t))`` for ``t = 0..127``,
+with ``sinc(x) = sin(pi*x)/(pi*x)``, ``sinc(0) = 1``, ``f_k = R_k / 960``
+for the symbol rates ``R_k`` = 4.8, 9.6, 19.2 and 38.4 Msym/s, and
+``kaiser(t)`` the sample ``127 + t`` of a 255-point Kaiser window with
+``beta = 6`` (as NumPy's ``kaiser(255, 6.0)``). The bank is valid when at
+least one carrier is enabled.
+
+5.3 Commit
+----------
+
+A write of ``CMD.COMMIT`` starts a two-phase commit and sets
+``STATE.COMMIT_PEND``. First the pulse and weights are computed from the
+shadow registers and written into the idle pulse bank of both passes. The
+idle bank is written only after it has drained, that is, after
+``VL_DRAIN_CYC`` (512) slots have passed since the last swap and no generator
+of either pass holds it. This phase ends within 3,072 slots of the command.
+Then, at the first frame start ``F`` after the pulse is ready, at edge
+``F-1``, every active carrier register takes its shadow value, the weights take
+effect, the pulse bank swaps, ``COMMIT_PEND`` clears and ``COMMIT_DONE`` is
+set in ``STATUS``. The swap happens even when no carrier is enabled. The new
+bank is then invalid and CFR passes the signal through.
+
+While ``COMMIT_PEND`` is set, a write to a shadow carrier register or to
+``CMD.COMMIT`` returns ``pslverr`` and changes nothing.
+
+6. Actuator
+===========
+
+6.1 Basis
+---------
+
+The actuator input ``u`` is the output of pass 2. For each slot the basis
+terms ``b_1..b_K`` are formed (16-bit complex each):
+
+* ``b_1 = u``.
+* ``m = min(65535, (((mu >> 3) * 39797 + 16384) >> 15))``, where ``mu`` is
+  the CORDIC magnitude of ``u`` (section 4.1). ``m`` is ``|u|`` in unsigned
+  Q1.15.
+* ``q_1 = m`` and ``q_j = min(65535, (q_(j-1) * m + 16384) >> 15)`` for
+  ``j = 2..K-1``.
+* ``b_k = sat16((q_(k-1) * u + 16384) >>> 15)`` per component for ``k >= 2``.
+
+An invalid slot has ``u = 0``. Basis values of slots before slot 0, or before
+a reset, are zero.
+
+6.2 Products and sum
+--------------------
+
+Coefficient ``a[k][m]`` (``k = 1..K``, ``m = 0..M-1``) multiplies
+``b_k`` of slot ``n - m``. ``a[1][m]`` is Q2.14 and ``a[k][m]`` for
+``k >= 2`` is Q4.12. With ``s = 11`` for ``k = 1`` and ``s = 9`` otherwise,
+each term is
+``t_re = ((a_re*b_re) >>> s) - ((a_im*b_im) >>> s)`` and
+``t_im = ((a_re*b_im) >>> s) + ((a_im*b_re) >>> s)``. All terms of the slot
+are summed exactly, and ``v = sat16((sum + 4) >>> 3)`` per component. Every
+term of one slot uses the coefficients of one bank. The identity set
+(``a[1][0] = 16384``, all others zero) gives ``v = u`` exactly.
+
+6.3 Limiter and bypass
+----------------------
+
+When ``LIM_EN`` is set and the CORDIC magnitude of ``v`` exceeds
+``Lc = (L * 26981) >> 12``, with ``L`` the ``LIM_CFG.LIMIT`` field, the output
+is the rotation of ``((L * 39797) >> 14, 0)`` by the phase of ``v``, rounded
+as ``(x + 2) >>> 2`` and saturated per component, and ``LIM_CLIP`` counts the
+slot. Otherwise the output is ``v``. With ``DPD_BYPASS`` set the output is
+``u`` itself, and the limiter neither acts nor counts. An invalid slot leaves
+as zero.
+
+6.4 Coefficient banks
+---------------------
+
+There are two banks of ``K*M`` complex coefficients. One bank is active and
+feeds the actuator. The sequencer alone chooses the active bank and tags which
+bank holds the committed set and which a trial. After reset bank 0 holds the
+identity set and is active and committed, and bank 1 holds zeros.
+
+The host writes a coefficient over APB only while ``ADAPT_EN`` is clear, the
+adaptation engine is idle and the addressed bank holds neither the committed
+set nor a trial. Such a write sets the bank's host-loaded flag
+(``STATE.HOST_LOADED``). Any other coefficient write returns ``pslverr``.
+A write of ``CMD.SWAP`` makes the idle bank active and committed at one sample
+boundary (section 3). It is accepted only while ``ADAPT_EN`` is clear, the
+engine is idle and the idle bank's host-loaded flag is set. Otherwise it
+returns ``pslverr`` and changes nothing. The flag of a bank is cleared by
+reset and by every engine write to that bank, so that a swap never installs a
+candidate the engine wrote or half wrote. An accepted swap sets
+``SWAP_DONE``. Coefficients of either bank can be read at any time.
+
+7. Adaptation
+=============
+
+The adaptation loop (capture, alignment, Newton step, evaluation pair, accept
+or rollback, freeze) follows the architecture's section 8. The rules below
+settle cases that the architecture leaves open.
+
+* A rejected reference capture releases the hold on the CFR threshold and
+  pulse bank. The hold is taken again when the next reference capture starts.
+  Fair-share control therefore keeps working while the feedback is lost.
+* Feedback recording starts 40 samples before the programmed offset and
+  records ``CAP_DEPTH + 80`` samples, so every lag of the 64-lag search and
+  both Farrow margins give a full set of valid pairs.
+* After the Farrow pass, the residual delay is estimated by a least-squares
+  fit of the aligned feedback to ``u`` and its first difference over the
+  whole capture, and removed before error power and gradient are formed.
+* Before a candidate is judged, the input powers ``P_ref`` and ``P_trial``
+  of the evaluation pair are compared. When they differ by more than
+  ``margin/4`` of ``P_ref``, the committed set is restored and the pair is
+  repeated, with no rollback counted.
+* A Gram diagonal entry below ``2^-20`` of the largest diagonal entry sets
+  that entry of ``D`` to zero. Its step is zero and the old coefficient is
+  kept. The double-precision reference applies the same rule.
+
+8. Register map
+===============
+
+Registers are 32 bits wide. The tables give the byte address, the access
+(RW read-write, RO read-only, WO write-only reading zero, W1C write one to
+clear, RC clear on write) and the reset value. Unused bits read as zero and
+ignore writes.
+
+8.1 Global registers
+--------------------
+
+The global registers are listed below.
+
+=======  ============  ======  ============  =========================================
+Addr     Name          Access  Reset         Fields
+=======  ============  ======  ============  =========================================
+0x000    ID            RO      0x564C4450    block identifier
+0x004    BUILD         RO      build         [3:0] NUM_CARRIERS, [7:4] DPD_ORDER,
+                                             [11:8] DPD_MEMORY, [15:12] log2 CAP_DEPTH
+0x008    CTRL          RW      0x00000001    [0] ENABLE, [1] CFR_EN, [2] DPD_BYPASS,
+                                             [3] LIM_EN, [4] ADAPT_EN, [5] ADAPT_CONT
+0x00C    CMD           WO      0             [0] COMMIT, [1] SWAP
+0x010    FRAME         RW      0x0000000F    [4:0] FRAME_LOG2, 10 to 20
+0x014    CFR_CFG       RW      0x00044000    [15:0] THRESH (Q1.15), [19:16] WINDOW, 1 to 8
+0x018    CFR_EFF       RO      0x00044000    [15:0] threshold in force, [19:16] window in
+                                             force, [20] CFR active, [21] pulse bank
+                                             in force, [22] that bank valid
+0x01C    LIM_CFG       RW      0x00007FFF    [15:0] LIMIT (Q1.15)
+0x020    STATUS        W1C     0             sticky event bits, section 10
+0x024    IRQ_EN        RW      0             one enable per STATUS bit
+0x028    STATE         RO      0x00000000    [0] COMMIT_PEND, [1] SYNTH_BUSY,
+                                             [2] PULSE_BANK, [3] PULSE_VALID,
+                                             [4] COEF_ACTIVE bank, [5] COEF_COMMIT
+                                             bank, [6] TRIAL, [9:8] HOST_LOADED,
+                                             [15:12] ENGINE state (0 idle)
+0x02C    FSC_CFG       RW      0x01000008    [7:0] WEIGHT_STEP (Q0.8),
+                                             [31:16] SIGNAL_FLOOR
+0x030    FSC_THR       RW      0x7FFF0100    [15:0] THR_STEP, [31:16] THR_MAX
+0x040    ADP_CFG       RW      0x0CCD4000    [15:0] MU (Q1.15), [31:16] MARGIN (Q0.16)
+0x044    ADP_LAMBDA    RW      0x00008000    [23:0] LAMBDA (Q0.24), floor 0x008000
+0x048    ADP_SCHED     RW      0x00040201    [7:0] CAPTURE_INTERVAL (frames),
+                                             [15:8] FREEZE_FRAMES, [23:16] REJECT_LIMIT
+0x04C    CAP_CFG       RW      0x00000080    [9:0] PLANT_DELAY, [31:16] CLIP_LIMIT
+0x050    CAP_QUAL      RW      0x80208000    [15:0] CORR_MIN (Q0.16), [23:16] GAIN_MIN
+                                             (Q2.6), [31:24] GAIN_MAX (Q2.6)
+0x054    ADP_STAT      RO      0             [3:0] last reject reason, [7:4] reason
+                                             during a trial, [15:8] iterations since
+                                             the last acceptance
+0x058    ADP_EREF      RO      0             reference error power, binary32
+0x05C    ADP_ETRIAL    RO      0             trial error power, binary32
+=======  ============  ======  ============  =========================================
+
+``FRAME_LOG2`` and ``WINDOW`` are stored clamped to their ranges, so a read
+returns the value in use. ``CFR_EFF`` bit 20 is set when the context of the
+current slot is active. The reset value of ``STATE`` shows bank 0 active and
+committed.
+
+8.2 Event counters
+------------------
+
+Each counter holds a count in [30:0] and a sticky overflow bit in [31]. A
+counter that is at 0x7FFFFFFF stays there on an increment and sets its
+overflow bit and ``STATUS.CNT_OVF``. Any write to a counter clears it and its
+overflow bit (RC). A write that completes in the same cycle as an increment
+leaves the count at 1, so no event is lost. The counters are listed below.
+
+=======  =============  =================================================
+Addr     Name           Counts
+=======  =============  =================================================
+0x080    UNDERFLOW      input slots with ``s_axis_tvalid`` low
+0x084    UNSERVED1      unserved peaks of pass 1
+0x088    UNSERVED2      unserved peaks of pass 2
+0x08C    LIM_CLIP       slots clipped by the limiter
+0x090    REJ_CLIP       captures rejected for ADC clipping
+0x094    REJ_GAP        captures rejected for an ``adc_valid`` gap
+0x098    REJ_UFLOW      captures rejected for an input underflow
+0x09C    REJ_BYPASS     captures rejected for a bypassed sample
+0x0A0    REJ_CORR       captures rejected for a weak or edge correlation
+0x0A4    REJ_GAIN       captures rejected for a gain out of range
+0x0A8    ROLLBACK       trials rolled back
+0x0AC    ACCEPT         trials accepted
+0x0B0    ITER           Newton iterations finished
+0x0B4    SOLVE_FAIL     solves that failed
+=======  =============  =================================================
+
+8.3 Carrier registers
+---------------------
+
+Carrier ``c`` (0 to ``NUM_CARRIERS-1``) has eight registers at
+``0x100 + 0x20*c``, listed below. Addresses of carriers at or above
+``NUM_CARRIERS`` are unmapped.
+
+=======  ============  ======  ======  ==========================================
+Offset   Name          Access  Reset   Fields
+=======  ============  ======  ======  ==========================================
+0x00     SH_FREQ       RW      0       [31:0] NCO frequency word, signed
+0x04     SH_CFG        RW      0       [0] ENABLE, [5:4] CLASS
+0x08     SH_BUDGET     RW      0       [15:0] EVM budget (Q0.16)
+0x0C     ACT_FREQ      RO      0       frequency word in force
+0x10     ACT_CFG       RO      0       configuration in force
+0x14     ACT_BUDGET    RO      0       EVM budget in force
+0x18     WEIGHT        RO      0       [15:0] pulse weight in force (Q2.14)
+0x1C     SHARE         RO      0       [15:0] measured noise share (Q0.16),
+                                       [31:16] estimated EVM (Q0.16)
+=======  ============  ======  ======  ==========================================
+
+8.4 Coefficient window
+----------------------
+
+Coefficient ``a[k][m]`` of bank ``b`` is at ``0x400 + 0x200*b +
+4*(8*(k-1) + m)``, with I in [15:0] and Q in [31:16]. Entries with
+``k > DPD_ORDER`` or ``m >= DPD_MEMORY`` are unmapped. Reads are always
+allowed. Writes follow section 6.4.
+
+8.5 Capture window
+------------------
+
+``CAP_ADDR`` (0x800, RW) holds the sample index in [15:0] and the memory in
+[17:16] (0 actuator input ``u``, 1 raw feedback, 2 aligned feedback). A read
+of ``CAP_DATA`` (0x804, RO) returns the selected sample, I in [15:0] and Q
+in [31:16], and then increments the index. ``CAP_DATA`` reads return
+``pslverr`` while the engine is not idle.
+
+9. Requests that meet
+=====================
+
+The outcome of requests that meet in one cycle, or on one resource, is fixed
+as follows.
+
+=================================================  ================================================
+Case                                               Outcome
+=================================================  ================================================
+STATUS write-one-to-clear and a hardware set       the bit stays set
+Counter clear and an increment                     the count is 1, overflow clear
+Counter increment at 0x7FFFFFFF                    count unchanged, overflow and CNT_OVF set
+Shadow write while COMMIT_PEND                     ``pslverr``, no change
+Shadow write completing at edge ``F-1`` of the    ``pslverr``, no change (COMMIT_PEND is
+applying frame start ``F``                         still set in that cycle)
+CMD.COMMIT while COMMIT_PEND                       ``pslverr``, no change
+CFR_CFG or CTRL.CFR_EN write completing at edge   applied at the following frame start
+``F-1`` or ``F`` of a frame start ``F``
+Coefficient write to the active or committed       ``pslverr``, no change
+bank, or with ADAPT_EN set
+CMD.SWAP with ADAPT_EN set, engine busy or idle    ``pslverr``, no change
+bank not host-loaded
+CMD with COMMIT and SWAP both set                  each is judged alone, ``pslverr`` if either is
+                                                   refused, and then neither acts
+Freeze rollback, accept or rollback, trial swap    applied in that order of priority
+and host swap in one cycle
+=================================================  ================================================
+
+10. Status and interrupt
+========================
+
+``STATUS`` holds sticky bits set by hardware events and cleared by writing
+one. ``irq`` is high while any bit of ``STATUS & IRQ_EN`` is set. The bits are
+listed below.
+
+===  ============  ==============================================
+Bit  Name          Set by
+===  ============  ==============================================
+0    UNDERFLOW     an input underflow slot
+1    UNSERVED      an unserved peak in either pass
+2    LIM_CLIP      a slot clipped by the limiter
+3    COMMIT_DONE   a carrier commit applied
+4    THR_RAISED    the fair-share controller raising the threshold
+5    SILENT        an enabled carrier below the signal floor
+6    CAP_REJECT    a rejected capture
+7    REJ_LIMIT     consecutive rejections beyond REJECT_LIMIT
+8    SOLVE_FAIL    a failed solve
+9    ROLLBACK      a trial rolled back
+10   ACCEPT        a trial accepted
+11   ITER_DONE     a Newton iteration finished
+12   CNT_OVF       a counter overflow
+13   SWAP_DONE     a host coefficient swap applied
+===  ============  ==============================================
+
+11. Internal interfaces
+=======================
+
+The units meet only through the signals below. Signals are named after the
+unit that drives them. A slot travels as ``valid``, ``tag``, ``i`` and ``q``.
+
+11.1 Contexts
+-------------
+
+``vl_seq`` raises ``seq_frame_start`` in the cycle that ends with edge
+``F-1`` of every frame start ``F`` after slot 0, together with
+``seq_commit_apply`` when a commit is applied there. Reset leaves context 0
+loaded with the reset register values and selected, which stands for the
+frame start of slot 0.
+
+``vl_fsc`` keeps two CFR contexts and a context tag. At every frame start it
+loads the context not in use with the threshold, window and ``CFR_EN`` of the
+registers, the pulse bank to be used from that frame on and that bank's
+validity, and flips the tag at edge ``F-1``. The top level's input register
+takes the tag with slot ``F`` at edge ``F``. Each pass evaluates a slot with the context its tag selects.
+Frames are at least 1,024 slots long, so a context is never reloaded while a
+slot tagged with it is still in either pass.
+
+11.2 Peak to generator
+----------------------
+
+``vl_pk`` issues ``pk_start`` with ``pk_gen`` (generator number),
+``pk_bank`` and the excess ``pk_exc_i``, ``pk_exc_q`` for a served peak
+exactly ``VL_PK_LAT`` (56) cycles after the peak's slot entered the pass.
+``pk_qualified`` and ``pk_unserved`` pulse in the same cycle. The generator
+emits tap ``t = -127`` in the slot 127 before the peak and latches the bank
+for its whole pulse.
+
+11.3 Pulse store
+----------------
+
+``vl_fsc`` writes one tap per cycle through ``fsc_pulse_wr_en``,
+``fsc_pulse_wr_bank``, ``fsc_pulse_wr_addr`` (``t``, 0 to 127) and
+``fsc_pulse_wr_data`` (Q in [31:16], I in [15:0]) into both passes.
+``cpg_bank_busy[b]`` is high while any generator of the pass holds bank
+``b``, from the cycle after its start through its last tap read.
+
+11.4 Coefficients
+-----------------
+
+``vl_reg`` forwards an accepted host write as ``reg_coef_wr_*`` (bank, index
+``8*(k-1)+m``, data). ``vl_act`` returns ``act_coef_rd_data`` one cycle after
+``reg_coef_rd_*``. ``vl_seq`` drives the active bank ``seq_coef_bank``, which
+``vl_act`` samples at one pipeline stage for all products of a slot.

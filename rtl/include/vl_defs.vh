@@ -1,0 +1,76 @@
+// ============================================================================
+// vl_defs.vh : shared formats, widths and latencies
+// ============================================================================
+// Included inside a module body after its parameter list. Values that depend
+// on the build parameters use NUM_CARRIERS, DPD_ORDER, DPD_MEMORY and
+// CAP_DEPTH, which every including module declares.
+
+// ---------------------------------------------------------------------------
+// Sample formats
+// ---------------------------------------------------------------------------
+localparam integer VL_SAMPLE_W    = 16;  // I or Q, Q1.15
+localparam integer VL_ADC_W       = 14;  // observation ADC I or Q
+localparam integer VL_REMOVED_W   = 18;  // removed signal r, Q3.15
+localparam integer VL_ANGLE_W     = 16;  // full circle = 2^16
+
+// ---------------------------------------------------------------------------
+// CORDIC
+// ---------------------------------------------------------------------------
+localparam integer VL_CORDIC_W    = 20;  // datapath, value x4 (two guard bits)
+localparam integer VL_CORDIC_ITER = 16;
+localparam integer VL_CORDIC_LAT  = 17;  // pre-rotation plus one per iteration
+localparam integer VL_CORDIC_GAIN = 26981;  // round(K * 2^14), K = 1.6467602
+localparam integer VL_CORDIC_INVG = 39797;  // round(2^16 / K)
+
+// ---------------------------------------------------------------------------
+// Crest-factor reduction
+// ---------------------------------------------------------------------------
+localparam integer VL_NUM_GEN     = 6;    // pulse generators per pass
+localparam integer VL_GEN_W       = 3;
+localparam integer VL_PULSE_LEN   = 255;  // taps, t = -127..127
+localparam integer VL_PULSE_HALF  = 128;  // stored taps, t = 0..127
+localparam integer VL_PULSE_AW    = 7;
+localparam integer VL_PULSE_W     = 16;   // tap I or Q, Q2.14
+localparam integer VL_PULSE_ONE   = 16384;
+localparam integer VL_THRESH_W    = 16;   // magnitude, Q1.15 unsigned
+localparam integer VL_WINDOW_W    = 4;    // 1..8
+localparam integer VL_WINDOW_MAX  = 8;
+localparam integer VL_PK_LAT      = 56;   // pass input to generator start
+localparam integer VL_PASS_LAT    = 200;  // pass input to pass output
+localparam integer VL_DRAIN_CYC   = 512;  // swap to first idle-bank write
+
+// ---------------------------------------------------------------------------
+// Carriers and pulse synthesis
+// ---------------------------------------------------------------------------
+localparam integer VL_MAX_CARRIERS = 8;
+localparam integer VL_FREQ_W      = 32;   // NCO word, f = word * fs / 2^32
+localparam integer VL_CLASS_W     = 2;
+localparam integer VL_NUM_CLASS   = 4;
+localparam integer VL_BUDGET_W    = 16;   // EVM budget, Q0.16
+localparam integer VL_WEIGHT_W    = 16;   // carrier weight, Q2.14 unsigned
+localparam integer VL_SINCOS_AW   = 10;   // 1,024-entry sine and cosine table
+localparam integer VL_SINCOS_W    = 16;   // Q2.14
+
+// ---------------------------------------------------------------------------
+// Actuator
+// ---------------------------------------------------------------------------
+localparam integer VL_MAX_ORDER   = 9;
+localparam integer VL_MAX_MEMORY  = 6;
+localparam integer VL_COEF_W      = 16;   // I or Q
+localparam integer VL_COEF_F1     = 14;   // fraction bits, order 1
+localparam integer VL_COEF_FK     = 12;   // fraction bits, orders 2 and up
+localparam integer VL_COEF_STRIDE = 8;    // window index = (k-1)*8 + m
+localparam integer VL_COEF_AW     = 7;
+localparam integer VL_ACC_GUARD   = 3;    // fraction bits kept below the LSB
+localparam integer VL_BASIS_LAT   = 28;   // basis input to basis terms
+localparam integer VL_ACT_LAT     = 80;   // actuator input to limiter output
+
+// ---------------------------------------------------------------------------
+// Frames and top level
+// ---------------------------------------------------------------------------
+localparam integer VL_FRAME_CNT_W = 20;
+localparam integer VL_FRAME_MIN   = 10;   // log2 of the frame length
+localparam integer VL_FRAME_MAX   = 20;
+localparam integer VL_FRAME_DEF   = 15;
+localparam integer VL_TOP_LAT     = 1 + 2 * VL_PASS_LAT + VL_ACT_LAT;  // 481
+localparam integer VL_CNT_W       = 32;   // event counter, bit 31 overflow
