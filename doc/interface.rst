@@ -451,7 +451,12 @@ Each counter holds a count in [30:0] and a sticky overflow bit in [31]. A
 counter that is at 0x7FFFFFFF stays there on an increment and sets its
 overflow bit and ``STATUS.CNT_OVF``. Any write to a counter clears it and its
 overflow bit (RC). A write that completes in the same cycle as an increment
-leaves the count at 1, so no event is lost. The counters are listed below.
+leaves the count at 1, so no event is lost. An event reaches its counter and
+its STATUS bit within 300 cycles of the edge that samples its slot at the
+end of the pipeline stage where it is found (the input register for an
+underflow, the peak decision for an unserved peak, the limiter for a clip).
+A read therefore gives an exact count once the counted events have stopped
+for 800 cycles. The counters are listed below.
 
 =======  =============  =================================================
 Addr     Name           Counts
