@@ -1,0 +1,254 @@
+# =============================================================================
+# chain.py : full-rate chain of one reset segment against its trace
+# =============================================================================
+
+import numpy as np
+
+from actuator import Actuator
+from cfr import Contexts, run_pass
+from registers import (
+    CNT_LIM_CLIP, CNT_UNDERFLOW, CNT_UNSERVED1, CNT_UNSERVED2, CTRL_ENABLE,
+    LATENCY_CLIP, LATENCY_UNDERFLOW, LATENCY_UNSERVED, ControlModel,
+)
+from switching import apply_fixed, resolve
+
+# -----------------------------------------------------------------------------
+# Latencies in edges
+# -----------------------------------------------------------------------------
+DAC_DELAY = 482
+PASS1_DECISION = 57
+PASS2_DECISION = 257
+OUTPUT_STAGE = 481
+UNDERFLOW_STAGE = 1
+# Context changes reach back this far through both passes (two pulse halves
+# plus two search windows), with room to spare.
+RESTART_MARGIN = 600
+
+
+class Mismatch:
+    def __init__(self, edge, kind, text):
+        self.edge = edge
+        self.kind = kind
+        self.text = text
+
+
+def expand_contexts(table, slots):
+    starts = np.array([entry[0] for entry in table] + [slots], dtype=np.int64)
+    lengths = np.diff(starts)
+    columns = list(zip(*table))
+    return Contexts(
+        np.repeat(np.array(columns[1], dtype=bool), lengths),
+        np.repeat(np.array(columns[2], dtype=np.int64), lengths),
+        np.repeat(np.array(columns[3], dtype=np.int64), lengths),
+        np.repeat(np.array(columns[4], dtype=np.int64), lengths),
+    )
+
+
+def same_pulse(first, second):
+    if first is None or second is None:
+        return first is second
+    return all(np.array_equal(a, b) for a, b in zip(first, second))
+
+
+def first_change(contexts, pulses, base):
+    if base is None:
+        return 0
+    start = contexts.first_difference(base.contexts)
+    changed = [version for version, taps in pulses.items()
+               if not same_pulse(taps, base.pulses.get(version))]
+    if changed:
+        touched = np.isin(contexts.version, changed) & contexts.active
+        touched |= np.isin(base.contexts.version, changed) & base.contexts.active
+        hits = np.flatnonzero(touched)
+        if hits.size:
+            start = min(start, int(hits[0]))
+    return start
+
+
+class Evaluation:
+    def __init__(self, segment, params, decisions=(), base=None, offset=None):
+        self.segment = segment
+        self.offset = offset
+        self.params = params
+        self.decisions = list(decisions)
+        self.mismatches = []
+        self.faults = []
+        self.uncovered = []
+
+        control = ControlModel(params, segment.apb, segment.last_edge, decisions).run()
+        self.control = control
+        slots = segment.slots
+        self.table = control.frame_contexts(slots)
+        self.contexts = expand_contexts(self.table, slots)
+        self.pulses = control.pulses
+
+        self.run_datapath(base)
+        self.uncovered.extend((0, text) for text in self.resolution.uncovered)
+        self.collect_events()
+        self.compare_dac()
+        self.compare_ready()
+        self.compare_apb()
+        self.faults.extend((item.edge, item.kind) for item in self.mismatches if item.kind == "apb")
+        self.mismatches.sort(key=lambda item: item.edge)
+        self.faults.sort()
+
+    # -------------------------------------------------------------------------
+    # Datapath
+    # -------------------------------------------------------------------------
+    def run_datapath(self, base):
+        segment = self.segment
+        slots = segment.slots
+        start = first_change(self.contexts, self.pulses, base)
+        if base is not None and start >= slots:
+            self.pass1, self.pass2 = base.pass1, base.pass2
+        else:
+            restart = max(0, start - RESTART_MARGIN) if base is not None else 0
+            self.pass1 = run_pass(segment.in_i, segment.in_q, segment.valid, self.contexts,
+                                  self.pulses, restart, base.pass1 if base else None)
+            self.pass2 = run_pass(self.pass1.out_i, self.pass1.out_q, segment.valid,
+                                  self.contexts, self.pulses, restart,
+                                  base.pass2 if base else None)
+
+        observed = np.zeros(slots, dtype=bool)
+        seen_i = np.zeros(slots, dtype=np.int64)
+        seen_q = np.zeros(slots, dtype=np.int64)
+        dac_slots = np.arange(len(segment.dac_valid)) - DAC_DELAY
+        keep = (dac_slots >= 0) & (dac_slots < slots)
+        observed[dac_slots[keep]] = True
+        seen_i[dac_slots[keep]] = segment.dac_i[keep]
+        seen_q[dac_slots[keep]] = segment.dac_q[keep]
+
+        reuse = (base is not None and self.pass2 is base.pass2
+                 and self.control.changes == base.control.changes
+                 and all(np.array_equal(a, b) for key in self.control.coef_sets
+                         for a, b in zip(self.control.coef_sets[key],
+                                         base.control.coef_sets.get(key, (None, None)))))
+        if reuse:
+            self.actuator = base.actuator
+            self.resolution = base.resolution
+            return
+        self.actuator = Actuator(self.pass2.out_i, self.pass2.out_q, segment.valid,
+                                 self.params.order, self.control.coef_sets,
+                                 base.actuator if base is not None else None)
+        if self.offset is not None:
+            self.resolution = apply_fixed(self.control.changes, self.actuator, slots, self.offset)
+        else:
+            self.resolution = resolve(self.control.changes, self.actuator,
+                                      (observed, seen_i, seen_q), slots)
+        self.actuator.release()
+
+    def collect_events(self):
+        segment = self.segment
+        underflow = np.flatnonzero(segment.ready & ~segment.tvalid) + UNDERFLOW_STAGE
+        missed1 = self.pass1.peaks["slot"][~self.pass1.peaks["served"]] + PASS1_DECISION
+        missed2 = self.pass2.peaks["slot"][~self.pass2.peaks["served"]] + PASS2_DECISION
+        clipped = np.flatnonzero(self.resolution.clip) + OUTPUT_STAGE
+        self.events = {
+            CNT_UNDERFLOW: (underflow, LATENCY_UNDERFLOW),
+            CNT_UNSERVED1: (missed1, LATENCY_UNSERVED),
+            CNT_UNSERVED2: (missed2, LATENCY_UNSERVED),
+            CNT_LIM_CLIP: (clipped, LATENCY_CLIP),
+        }
+
+    # -------------------------------------------------------------------------
+    # Comparisons
+    # -------------------------------------------------------------------------
+    def compare_dac(self):
+        segment = self.segment
+        slots = segment.slots
+        edges = np.arange(len(segment.dac_valid))
+        slot = edges - DAC_DELAY
+        known = slot < slots
+        if not known.all():
+            self.uncovered.append((int(edges[~known][0]),
+                                   "D record for a slot with no I record"))
+        inside = (slot >= 0) & known
+        index = np.where(inside, slot, 0)
+        expect_v = inside & segment.valid[index]
+        expect_i = np.where(expect_v, self.resolution.out_i[index], 0)
+        expect_q = np.where(expect_v, self.resolution.out_q[index], 0)
+        wrong = known & ((expect_v != segment.dac_valid) | (expect_i != segment.dac_i)
+                         | (expect_q != segment.dac_q))
+        self.dac_wrong = int(wrong.sum())
+        self.faults.extend((edge, "dac") for edge in np.flatnonzero(wrong).tolist())
+        for edge in np.flatnonzero(wrong)[:20].tolist():
+            text = "DAC expected (%d, %d, %d) seen (%d, %d, %d); %s" % (
+                expect_v[edge], expect_i[edge], expect_q[edge], segment.dac_valid[edge],
+                segment.dac_i[edge], segment.dac_q[edge], self.describe(edge - DAC_DELAY))
+            self.mismatches.append(Mismatch(edge, "dac", text))
+        if self.dac_wrong > 20:
+            first_hidden = int(np.flatnonzero(wrong)[20])
+            self.mismatches.append(Mismatch(first_hidden, "dac", "%d more DAC mismatches"
+                                            % (self.dac_wrong - 20)))
+
+    def compare_ready(self):
+        segment = self.segment
+        ctrl = self.control.ctrl
+        expect = np.full(segment.slots, bool(ctrl.reset & CTRL_ENABLE))
+        for edge, value in zip(ctrl.edges, ctrl.values):
+            expect[edge + 1:] = bool(value & CTRL_ENABLE)
+        wrong = np.flatnonzero(expect != segment.ready)
+        self.ready_wrong = len(wrong)
+        self.faults.extend((edge, "ready") for edge in wrong.tolist())
+        for edge in wrong[:5].tolist():
+            self.mismatches.append(Mismatch(edge, "ready", "s_axis_tready expected %d seen %d"
+                                            % (expect[edge], segment.ready[edge])))
+
+    def compare_apb(self):
+        control = self.control
+        for record, expected, note in control.writes:
+            if expected is not None and expected != record.err:
+                why = " (%s)" % note if note else ""
+                self.apb_mismatch(record, "write %03x pslverr expected %d seen %d%s"
+                                  % (record.addr, expected, record.err, why))
+        for record, expected_err, payload in control.reads:
+            if expected_err != record.err:
+                self.apb_mismatch(record, "read %03x pslverr expected %d seen %d"
+                                  % (record.addr, expected_err, record.err))
+                continue
+            if payload is None:
+                continue
+            expect = control.expect_read(record, payload, self.events, self.table)
+            if expect is None:
+                self.uncovered.append((record.edge, "read of %03x (%s) has no modelled value"
+                                       % (record.addr, payload[0])))
+            elif not expect.accepts(record.data):
+                self.apb_mismatch(record, "read %03x expected %s seen %08x"
+                                  % (record.addr, expect.show(), record.data))
+
+    def apb_mismatch(self, record, text):
+        self.mismatches.append(Mismatch(record.edge, "apb", "%s, trace line %d" % (text, record.line)))
+
+    # -------------------------------------------------------------------------
+    # Reporting
+    # -------------------------------------------------------------------------
+    @property
+    def mismatch_count(self):
+        return len(self.faults)
+
+    def describe(self, slot):
+        if slot < 0:
+            return "before the first slot"
+        parts = []
+        for number, result in ((2, self.pass2), (1, self.pass1)):
+            near = result.peaks_near(slot)
+            if len(near["slot"]):
+                nearest = int(np.argmin(np.abs(near["slot"] - slot)))
+                peak = int(near["slot"][nearest])
+                if near["served"][nearest]:
+                    parts.append("pass %d peak at slot %d served by generator %d"
+                                 % (number, peak, near["generator"][nearest]))
+                else:
+                    parts.append("pass %d peak at slot %d unserved" % (number, peak))
+        setting = self.resolution.setting_at(slot)
+        if setting is not None:
+            if setting["bypass"]:
+                parts.append("DPD bypass")
+            else:
+                parts.append("coefficient set %d" % setting["bank"])
+                if setting["limiter"]:
+                    clipped = "clipped" if self.resolution.clip[slot] else "not clipped"
+                    parts.append("limiter at %04x %s" % (setting["limit"], clipped))
+        if not self.segment.valid[slot]:
+            parts.append("invalid slot")
+        return "slot %d, %s" % (slot, ", ".join(parts) if parts else "no peak nearby")

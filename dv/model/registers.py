@@ -1,0 +1,659 @@
+# =============================================================================
+# registers.py : register file, commit and coefficient bank control
+# =============================================================================
+
+import bisect
+
+import numpy as np
+
+from actuator import identity_set
+from pulse import carrier_weights, composite_pulse, full_pulse
+
+# -----------------------------------------------------------------------------
+# Addresses
+# -----------------------------------------------------------------------------
+ADDR_ID = 0x000
+ADDR_BUILD = 0x004
+ADDR_CTRL = 0x008
+ADDR_CMD = 0x00C
+ADDR_FRAME = 0x010
+ADDR_CFR_CFG = 0x014
+ADDR_CFR_EFF = 0x018
+ADDR_LIM_CFG = 0x01C
+ADDR_STATUS = 0x020
+ADDR_IRQ_EN = 0x024
+ADDR_STATE = 0x028
+ADDR_FSC_CFG = 0x02C
+ADDR_FSC_THR = 0x030
+ADDR_ADP_CFG = 0x040
+ADDR_ADP_LAMBDA = 0x044
+ADDR_ADP_SCHED = 0x048
+ADDR_CAP_CFG = 0x04C
+ADDR_CAP_QUAL = 0x050
+ADDR_ADP_STAT = 0x054
+ADDR_ADP_EREF = 0x058
+ADDR_ADP_ETRIAL = 0x05C
+ADDR_CNT_BASE = 0x080
+ADDR_CAR_BASE = 0x100
+ADDR_COEF_BASE = 0x400
+ADDR_CAP_ADDR = 0x800
+ADDR_CAP_DATA = 0x804
+
+CAR_STRIDE = 0x20
+COEF_BANK_STRIDE = 0x200
+COEF_STRIDE = 8
+ADDR_MASK = 0xFFC
+
+ID_VALUE = 0x564C4450
+
+# -----------------------------------------------------------------------------
+# Plain read-write registers: reset value and stored bits
+# -----------------------------------------------------------------------------
+PLAIN_REGISTERS = {
+    ADDR_CTRL:       ("CTRL",       0x00000001, 0x0000003F),
+    ADDR_FRAME:      ("FRAME",      0x0000000F, 0x0000001F),
+    ADDR_CFR_CFG:    ("CFR_CFG",    0x00044000, 0x000FFFFF),
+    ADDR_LIM_CFG:    ("LIM_CFG",    0x00007FFF, 0x0000FFFF),
+    ADDR_IRQ_EN:     ("IRQ_EN",     0x00000000, 0x00003FFF),
+    ADDR_FSC_CFG:    ("FSC_CFG",    0x01000008, 0xFFFF00FF),
+    ADDR_FSC_THR:    ("FSC_THR",    0x7FFF0100, 0xFFFFFFFF),
+    ADDR_ADP_CFG:    ("ADP_CFG",    0x0CCD4000, 0xFFFFFFFF),
+    ADDR_ADP_LAMBDA: ("ADP_LAMBDA", 0x00008000, 0x00FFFFFF),
+    ADDR_ADP_SCHED:  ("ADP_SCHED",  0x00040201, 0x00FFFFFF),
+    ADDR_CAP_CFG:    ("CAP_CFG",    0x00000080, 0xFFFF03FF),
+    ADDR_CAP_QUAL:   ("CAP_QUAL",   0x80208000, 0xFFFFFFFF),
+    ADDR_CAP_ADDR:   ("CAP_ADDR",   0x00000000, 0x0003FFFF),
+}
+
+ENGINE_REGISTERS = {
+    ADDR_ADP_STAT:   "ADP_STAT",
+    ADDR_ADP_EREF:   "ADP_EREF",
+    ADDR_ADP_ETRIAL: "ADP_ETRIAL",
+}
+
+COUNTER_NAMES = (
+    "UNDERFLOW", "UNSERVED1", "UNSERVED2", "LIM_CLIP", "REJ_CLIP", "REJ_GAP",
+    "REJ_UFLOW", "REJ_BYPASS", "REJ_CORR", "REJ_GAIN", "ROLLBACK", "ACCEPT",
+    "ITER", "SOLVE_FAIL",
+)
+CNT_UNDERFLOW = 0
+CNT_UNSERVED1 = 1
+CNT_UNSERVED2 = 2
+CNT_LIM_CLIP = 3
+
+SHADOW_MASKS = (0xFFFFFFFF, 0x00000031, 0x0000FFFF)
+
+# -----------------------------------------------------------------------------
+# Fields
+# -----------------------------------------------------------------------------
+CTRL_ENABLE = 1 << 0
+CTRL_CFR_EN = 1 << 1
+CTRL_BYPASS = 1 << 2
+CTRL_LIM_EN = 1 << 3
+CTRL_ADAPT_EN = 1 << 4
+CMD_COMMIT = 1 << 0
+CMD_SWAP = 1 << 1
+
+FRAME_MIN = 10
+FRAME_MAX = 20
+WINDOW_MIN = 1
+WINDOW_MAX = 8
+
+ST_UNDERFLOW = 0
+ST_UNSERVED = 1
+ST_LIM_CLIP = 2
+ST_COMMIT_DONE = 3
+ST_SWAP_DONE = 13
+STATUS_MASK = 0x3FFF
+
+STATE_COMMIT_PEND = 1 << 0
+STATE_SYNTH_BUSY = 1 << 1
+STATE_PULSE_BANK = 1 << 2
+STATE_PULSE_VALID = 1 << 3
+STATE_COEF_ACTIVE = 1 << 4
+STATE_COEF_COMMIT = 1 << 5
+STATE_HOST_LOADED = 8
+
+CFR_EFF_ACTIVE = 1 << 20
+CFR_EFF_BANK = 1 << 21
+CFR_EFF_VALID = 1 << 22
+
+COUNT_MAX = 0x7FFFFFFF
+COUNT_OVERFLOW = 1 << 31
+
+# -----------------------------------------------------------------------------
+# Timing rules
+# -----------------------------------------------------------------------------
+SWITCH_EARLY = 420
+SWITCH_LATE = 20
+COMMIT_BOUND = 3072
+# Read data comes from state sampled one to three edges before completion.
+READ_SAMPLE = (3, 2, 1)
+COUNTER_SAMPLE = 2
+# Event to counter latencies accepted by the check, as (earliest, latest)
+# edges after the nominal event edge.
+LATENCY_UNDERFLOW = (0, 8)
+LATENCY_UNSERVED = (-2, 8)
+LATENCY_CLIP = (-40, 8)
+LATENCY_COMMIT = (0, 2)
+LATENCY_SWAP = (0, SWITCH_EARLY + SWITCH_LATE)
+
+
+def strobe_mask(strobe):
+    mask = 0
+    for byte in range(4):
+        if strobe >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return mask
+
+
+def merge(old, data, strobe):
+    mask = strobe_mask(strobe)
+    return (old & ~mask & 0xFFFFFFFF) | (data & mask)
+
+
+def clamp_plain(addr, value):
+    if addr == ADDR_FRAME:
+        return min(FRAME_MAX, max(FRAME_MIN, value & 0x1F))
+    if addr == ADDR_CFR_CFG:
+        window = min(WINDOW_MAX, max(WINDOW_MIN, (value >> 16) & 0xF))
+        return (value & 0xFFFF) | (window << 16)
+    return value
+
+
+class Params:
+    def __init__(self, carriers=8, order=7, memory=4, capture=4096):
+        self.carriers = carriers
+        self.order = order
+        self.memory = memory
+        self.capture = capture
+
+    def build_word(self):
+        return (
+            self.carriers
+            | (self.order << 4)
+            | (self.memory << 8)
+            | ((self.capture.bit_length() - 1) << 12)
+        )
+
+
+def to_signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+# -----------------------------------------------------------------------------
+# Timelines
+# -----------------------------------------------------------------------------
+class Timeline:
+    """Value of a register after all accepted writes up to an edge."""
+
+    def __init__(self, reset):
+        self.edges = []
+        self.values = []
+        self.reset = reset
+
+    def add(self, edge, value):
+        self.edges.append(edge)
+        self.values.append(value)
+
+    def at(self, edge):
+        index = bisect.bisect_right(self.edges, edge)
+        return self.values[index - 1] if index else self.reset
+
+
+class FrameClock:
+    """Frame starts under a FRAME_LOG2 timeline, sampled two edges before."""
+
+    def __init__(self, timeline):
+        self.timeline = timeline
+
+    def next_start(self, slot):
+        bounds = [edge + 2 for edge in self.timeline.edges]
+        while True:
+            log2 = self.timeline.at(slot - 2)
+            length = 1 << log2
+            candidate = -(-slot // length) * length
+            later = [bound for bound in bounds if slot < bound <= candidate]
+            if not later:
+                return candidate
+            slot = later[0]
+
+    def starts(self, first, last):
+        found = []
+        slot = self.next_start(first)
+        while slot <= last:
+            found.append(slot)
+            slot = self.next_start(slot + 1)
+        return found
+
+
+def frame_timeline(records):
+    timeline = Timeline(PLAIN_REGISTERS[ADDR_FRAME][1])
+    value = timeline.reset
+    for record in records:
+        if record.write and (record.addr & ADDR_MASK) == ADDR_FRAME:
+            value = clamp_plain(ADDR_FRAME, merge(value, record.data, record.strobe))
+            timeline.add(record.edge, value)
+    return timeline
+
+
+# -----------------------------------------------------------------------------
+# Control model of one reset segment
+# -----------------------------------------------------------------------------
+class Expect:
+    """Accepted read data: any of values, compared outside the don't-care mask."""
+
+    def __init__(self, values, dont_care=0):
+        self.values = sorted(set(int(value) & 0xFFFFFFFF for value in values))
+        self.dont_care = dont_care
+
+    def accepts(self, seen):
+        keep = ~self.dont_care & 0xFFFFFFFF
+        return any((seen & keep) == (value & keep) for value in self.values)
+
+    def show(self):
+        text = "/".join("%08x" % value for value in self.values[:3])
+        if len(self.values) > 3:
+            text += "/..."
+        if self.dont_care:
+            text += " (don't care %08x)" % self.dont_care
+        return text
+
+
+class Commit:
+    def __init__(self, edge, candidates, choice, bank, version, carriers, weights, valid):
+        self.edge = edge
+        self.candidates = candidates
+        self.choice = choice
+        self.frame = candidates[choice]
+        self.bank = bank
+        self.version = version
+        self.carriers = carriers
+        self.weights = weights
+        self.valid = valid
+
+    @property
+    def apply_edge(self):
+        return self.frame - 1
+
+
+class ControlModel:
+    def __init__(self, params, records, last_edge, decisions=()):
+        self.params = params
+        self.records = records
+        self.last_edge = last_edge
+        self.decisions = list(decisions)
+
+        self.plain = {addr: reset for addr, (_, reset, _) in PLAIN_REGISTERS.items()}
+        self.shadow = [[0, 0, 0] for _ in range(params.carriers)]
+        self.coef = np.zeros((2, params.order, params.memory), dtype=np.int64)
+        self.coef[0, 0, 0] = 0x00004000
+        self.host_loaded = [False, False]
+        self.coef_bank = 0
+
+        self.ctrl = Timeline(PLAIN_REGISTERS[ADDR_CTRL][1])
+        self.cfr_cfg = Timeline(PLAIN_REGISTERS[ADDR_CFR_CFG][1])
+        self.frames = FrameClock(frame_timeline(records))
+        self.commits = []
+        self.swaps = []
+        self.changes = []
+        self.pulses = {0: None}
+        self.coef_sets = {0: identity_set(params.order, params.memory)}
+        self.status_clears = [[] for _ in range(STATUS_MASK.bit_length())]
+        self.counter_clears = [[] for _ in COUNTER_NAMES]
+        self.writes = []
+        self.reads = []
+
+    # -------------------------------------------------------------------------
+    # Commit state seen at an edge
+    # -------------------------------------------------------------------------
+    def pending(self, edge):
+        return any(commit.edge <= edge < commit.apply_edge for commit in self.commits)
+
+    def applied(self, edge):
+        done = [commit for commit in self.commits if commit.apply_edge <= edge]
+        return done[-1] if done else None
+
+    def pulse_state(self, edge):
+        commit = self.applied(edge)
+        if commit is None:
+            return 0, False, 0
+        return commit.bank, commit.valid, commit.version
+
+    def swap_settling(self, edge):
+        return any(swap[0] < edge <= swap[0] + SWITCH_EARLY + SWITCH_LATE for swap in self.swaps)
+
+    # -------------------------------------------------------------------------
+    # Address decode
+    # -------------------------------------------------------------------------
+    def decode(self, addr):
+        addr &= ADDR_MASK
+        if addr in PLAIN_REGISTERS:
+            return ("plain", addr)
+        if addr in (ADDR_ID, ADDR_BUILD, ADDR_CFR_EFF, ADDR_STATE) or addr in ENGINE_REGISTERS:
+            return ("readonly", addr)
+        if addr == ADDR_CMD:
+            return ("cmd", addr)
+        if addr == ADDR_STATUS:
+            return ("status", addr)
+        if addr == ADDR_CAP_DATA:
+            return ("capdata", addr)
+        if ADDR_CNT_BASE <= addr < ADDR_CNT_BASE + 4 * len(COUNTER_NAMES):
+            return ("counter", (addr - ADDR_CNT_BASE) // 4)
+        if ADDR_CAR_BASE <= addr < ADDR_CAR_BASE + CAR_STRIDE * self.params.carriers:
+            carrier, offset = divmod(addr - ADDR_CAR_BASE, CAR_STRIDE)
+            return ("carrier", (carrier, offset))
+        if ADDR_COEF_BASE <= addr < ADDR_COEF_BASE + 2 * COEF_BANK_STRIDE:
+            bank, index = divmod((addr - ADDR_COEF_BASE) // 4, COEF_BANK_STRIDE // 4)
+            k, lag = divmod(index, COEF_STRIDE)
+            if k < self.params.order and lag < self.params.memory:
+                return ("coef", (bank, k, lag))
+        return ("unmapped", addr)
+
+    # -------------------------------------------------------------------------
+    # Replay
+    # -------------------------------------------------------------------------
+    def run(self):
+        for record in self.records:
+            if record.write:
+                self.write(record)
+            else:
+                self.read(record)
+        return self
+
+    def write(self, record):
+        kind, where = self.decode(record.addr)
+        edge = record.edge
+        expected = 0
+        note = ""
+        if kind in ("readonly", "capdata", "unmapped"):
+            expected = 1
+        elif kind == "plain":
+            self.write_plain(where, record)
+        elif kind == "status":
+            cleared = record.data & strobe_mask(record.strobe) & STATUS_MASK
+            for bit in range(STATUS_MASK.bit_length()):
+                if cleared >> bit & 1:
+                    self.status_clears[bit].append(edge)
+        elif kind == "counter":
+            self.counter_clears[where].append(edge)
+        elif kind == "cmd":
+            expected, note = self.command(record)
+        elif kind == "carrier":
+            expected, note = self.write_carrier(where, record)
+        elif kind == "coef":
+            expected, note = self.write_coef(where, record)
+        self.writes.append((record, expected, note))
+
+    def write_plain(self, addr, record):
+        _, _, stored = PLAIN_REGISTERS[addr]
+        old = self.plain[addr]
+        value = clamp_plain(addr, merge(old, record.data, record.strobe)) & stored
+        self.plain[addr] = value
+        edge = record.edge
+        if addr == ADDR_CTRL:
+            self.ctrl.add(edge, value)
+            if (old ^ value) & CTRL_BYPASS:
+                self.changes.append((edge, "bypass", bool(value & CTRL_BYPASS)))
+            if (old ^ value) & CTRL_LIM_EN:
+                self.changes.append((edge, "limiter", bool(value & CTRL_LIM_EN)))
+        elif addr == ADDR_CFR_CFG:
+            self.cfr_cfg.add(edge, value)
+        elif addr == ADDR_LIM_CFG and old != value:
+            self.changes.append((edge, "limit", value))
+
+    def write_carrier(self, where, record):
+        carrier, offset = where
+        if offset >= 0x0C:
+            return 1, "read-only carrier register"
+        if self.pending(record.edge - 1):
+            return 1, "shadow write while COMMIT_PEND"
+        field = offset // 4
+        old = self.shadow[carrier][field]
+        self.shadow[carrier][field] = merge(old, record.data, record.strobe) & SHADOW_MASKS[field]
+        return 0, ""
+
+    def write_coef(self, where, record):
+        bank, k, lag = where
+        if self.plain[ADDR_CTRL] & CTRL_ADAPT_EN:
+            return 1, "coefficient write with ADAPT_EN set"
+        if bank == self.coef_bank:
+            return 1, "coefficient write to the active bank"
+        expected = 0
+        note = ""
+        if self.swap_settling(record.edge):
+            # The bank just swapped out may still be tagged active inside the
+            # switch window, so either response is accepted there.
+            expected = None
+            note = "write to the bank just swapped out"
+            if record.err:
+                return expected, note
+        old = int(self.coef[bank, k, lag])
+        self.coef[bank, k, lag] = merge(old, record.data, record.strobe)
+        self.host_loaded[bank] = True
+        return expected, note
+
+    def command(self, record):
+        bits = record.data & strobe_mask(record.strobe) & (CMD_COMMIT | CMD_SWAP)
+        edge = record.edge
+        refused = []
+        if bits & CMD_COMMIT and self.pending(edge - 1):
+            refused.append("COMMIT while COMMIT_PEND")
+        if bits & CMD_SWAP:
+            idle = 1 - self.coef_bank
+            if self.plain[ADDR_CTRL] & CTRL_ADAPT_EN:
+                refused.append("SWAP with ADAPT_EN set")
+            elif not self.host_loaded[idle]:
+                refused.append("SWAP with the idle bank not host-loaded")
+        if refused:
+            return 1, ", ".join(refused)
+        if bits & CMD_COMMIT:
+            self.start_commit(edge)
+        if bits & CMD_SWAP:
+            self.start_swap(edge)
+        return 0, ""
+
+    def start_commit(self, edge):
+        index = len(self.commits)
+        candidates = []
+        frame = self.frames.next_start(edge + 2)
+        while True:
+            candidates.append(frame)
+            if frame - 1 >= edge + COMMIT_BOUND or frame - 1 > self.last_edge:
+                break
+            frame = self.frames.next_start(frame + 1)
+        choice = self.decisions[index] if index < len(self.decisions) else 0
+        carriers = [
+            (bool(cfg & 1), freq, (cfg >> 4) & 3, budget) for freq, cfg, budget in self.shadow
+        ]
+        weights = carrier_weights(carriers)
+        taps_i, taps_q, valid = composite_pulse(carriers, weights)
+        version = index + 1
+        self.pulses[version] = full_pulse(taps_i, taps_q) if valid else None
+        bank = 1 - self.pulse_state(edge)[0]
+        self.commits.append(
+            Commit(edge, candidates, choice, bank, version,
+                   [tuple(entry) for entry in self.shadow], weights, valid)
+        )
+
+    def start_swap(self, edge):
+        bank = 1 - self.coef_bank
+        version = len(self.coef_sets)
+        words = self.coef[bank]
+        coef_i = np.array([[to_signed16(int(w)) for w in row] for row in words], dtype=np.int64)
+        coef_q = np.array([[to_signed16(int(w) >> 16) for w in row] for row in words], dtype=np.int64)
+        self.coef_sets[version] = (coef_i, coef_q)
+        self.coef_bank = bank
+        self.swaps.append((edge, bank, version))
+        self.changes.append((edge, "bank", version))
+
+    # -------------------------------------------------------------------------
+    # Reads: static part now, time-dependent part in expect_read
+    # -------------------------------------------------------------------------
+    def read(self, record):
+        kind, where = self.decode(record.addr)
+        edge = record.edge
+        if kind == "unmapped":
+            self.reads.append((record, 1, None))
+            return
+        if kind == "plain":
+            payload = ("value", self.plain[where])
+        elif kind == "readonly":
+            if where == ADDR_ID:
+                payload = ("value", ID_VALUE)
+            elif where == ADDR_BUILD:
+                payload = ("value", self.params.build_word())
+            elif where == ADDR_CFR_EFF:
+                payload = ("cfr_eff", None)
+            elif where == ADDR_STATE:
+                static = (self.coef_bank * (STATE_COEF_ACTIVE | STATE_COEF_COMMIT)
+                          | self.host_loaded[0] << STATE_HOST_LOADED
+                          | self.host_loaded[1] << (STATE_HOST_LOADED + 1))
+                settling = STATE_COEF_ACTIVE | STATE_COEF_COMMIT if self.swap_settling(edge) else 0
+                payload = ("state", (static, settling))
+            else:
+                payload = ("value", 0)
+        elif kind == "cmd":
+            payload = ("value", 0)
+        elif kind == "status":
+            payload = ("status", None)
+        elif kind == "counter":
+            payload = ("counter", where)
+        elif kind == "carrier":
+            carrier, offset = where
+            if offset < 0x0C:
+                payload = ("value", self.shadow[carrier][offset // 4])
+            elif offset == 0x1C:
+                payload = ("share", carrier)
+            else:
+                payload = ("active", where)
+        elif kind == "coef":
+            bank, k, lag = where
+            payload = ("value", int(self.coef[bank, k, lag]))
+        else:
+            index = self.plain[ADDR_CAP_ADDR]
+            self.plain[ADDR_CAP_ADDR] = (index & ~0xFFFF) | ((index + 1) & 0xFFFF)
+            payload = ("capdata", None)
+        self.reads.append((record, 0, payload))
+
+    # -------------------------------------------------------------------------
+    # Frame contexts
+    # -------------------------------------------------------------------------
+    def frame_contexts(self, slots):
+        """List of (first slot, active, threshold, window, version, bank, valid)."""
+        reset_cfg = PLAIN_REGISTERS[ADDR_CFR_CFG][1]
+        table = [(0, False, reset_cfg & 0xFFFF, (reset_cfg >> 16) & 0xF, 0, 0, False)]
+        for frame in self.frames.starts(1, slots - 1):
+            cfg = self.cfr_cfg.at(frame - 2)
+            enabled = bool(self.ctrl.at(frame - 2) & CTRL_CFR_EN)
+            bank, valid, version = self.pulse_state(frame - 1)
+            table.append((frame, enabled and valid, cfg & 0xFFFF, (cfg >> 16) & 0xF,
+                          version, bank, valid))
+        return table
+
+    # -------------------------------------------------------------------------
+    # Expected read data
+    # -------------------------------------------------------------------------
+    def expect_read(self, record, payload, events, contexts):
+        kind, data = payload
+        edge = record.edge
+        samples = [edge - back for back in READ_SAMPLE]
+        if kind == "value":
+            return Expect([data])
+        if kind == "counter":
+            return self.expect_counter(data, edge, events)
+        if kind == "status":
+            return self.expect_status(edge, events)
+        if kind == "state":
+            static, settling = data
+            values = []
+            busy = 0
+            for sample in samples:
+                bank, valid, _ = self.pulse_state(sample)
+                pend = self.pending(sample)
+                busy |= STATE_SYNTH_BUSY if pend else 0
+                values.append(static | pend * STATE_COMMIT_PEND
+                              | bank * STATE_PULSE_BANK | valid * STATE_PULSE_VALID)
+            return Expect(values, busy | settling)
+        if kind == "cfr_eff":
+            starts = [entry[0] for entry in contexts]
+            values = []
+            for slot in range(edge - 4, edge + 1):
+                entry = contexts[max(0, bisect.bisect_right(starts, slot) - 1)]
+                _, active, level, window, _, bank, valid = entry
+                values.append(level | window << 16 | active * CFR_EFF_ACTIVE
+                              | bank * CFR_EFF_BANK | valid * CFR_EFF_VALID)
+            return Expect(values)
+        if kind == "active":
+            carrier, offset = data
+            values = []
+            for sample in samples:
+                commit = self.applied(sample)
+                if commit is None:
+                    values.append(0)
+                elif offset == 0x18:
+                    values.append(commit.weights[carrier])
+                else:
+                    values.append(commit.carriers[carrier][(offset - 0x0C) // 4])
+            return Expect(values)
+        if kind == "share":
+            commit = self.applied(edge)
+            if any(commit.carriers[index][1] & 1 for index in range(self.params.carriers)) \
+                    if commit else False:
+                return None
+            return Expect([0])
+        return None
+
+    def expect_counter(self, index, edge, events):
+        times, latency = events.get(index, (None, None))
+        clears = self.counter_clears[index]
+        sample = edge - COUNTER_SAMPLE
+        position = bisect.bisect_right(clears, sample)
+        cleared = clears[position - 1] if position else None
+        if times is None:
+            return Expect([0])
+        values = []
+        for shift in range(latency[0], latency[1] + 1):
+            top = np.searchsorted(times, sample - shift, side="right")
+            bottom = 0 if cleared is None else np.searchsorted(times, cleared - shift, side="left")
+            count = int(top - bottom)
+            values.append(min(count, COUNT_MAX) | (COUNT_OVERFLOW if count > COUNT_MAX else 0))
+        return Expect(values)
+
+    def status_sources(self, events):
+        sources = {bit: [] for bit in range(STATUS_MASK.bit_length())}
+        for index, bit in ((CNT_UNDERFLOW, ST_UNDERFLOW), (CNT_UNSERVED1, ST_UNSERVED),
+                           (CNT_UNSERVED2, ST_UNSERVED), (CNT_LIM_CLIP, ST_LIM_CLIP)):
+            if index in events:
+                sources[bit].append(events[index])
+        applied = np.array([commit.apply_edge for commit in self.commits
+                            if commit.apply_edge <= self.last_edge], dtype=np.int64)
+        sources[ST_COMMIT_DONE].append((applied, LATENCY_COMMIT))
+        swapped = np.array([swap[0] for swap in self.swaps], dtype=np.int64)
+        sources[ST_SWAP_DONE].append((swapped, LATENCY_SWAP))
+        return sources
+
+    def expect_status(self, edge, events):
+        sample = edge - COUNTER_SAMPLE
+        fixed = 0
+        either = 0
+        for bit, feeds in self.status_sources(events).items():
+            clears = self.status_clears[bit]
+            position = bisect.bisect_right(clears, sample)
+            cleared = clears[position - 1] if position else None
+            surely = False
+            maybe = False
+            for times, latency in feeds:
+                outcomes = set()
+                for shift in range(latency[0], latency[1] + 1):
+                    top = np.searchsorted(times, sample - shift, side="right")
+                    bottom = 0 if cleared is None else np.searchsorted(times, cleared - shift)
+                    outcomes.add(bool(top > bottom))
+                surely |= outcomes == {True}
+                maybe |= True in outcomes
+            if surely:
+                fixed |= 1 << bit
+            elif maybe:
+                either |= 1 << bit
+        return Expect([fixed], either)
