@@ -1,0 +1,202 @@
+// ============================================================================
+// vl_reg_chk.sv : bound assertions for the APB register file
+// ============================================================================
+module vl_reg_chk #(
+    parameter int NUM_CARRIERS = 8
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       psel,
+    input logic                       penable,
+    input logic                       pwrite,
+    input logic                       pready,
+    input logic [               31:0] prdata,
+    input logic                       pslverr,
+    input logic                       reg_enable,
+    input logic                       reg_cfr_en,
+    input logic                       reg_dpd_bypass,
+    input logic                       reg_lim_en,
+    input logic                       reg_adapt_en,
+    input logic                       reg_adapt_cont,
+    input logic [                4:0] reg_frame_log2,
+    input logic [               15:0] reg_threshold,
+    input logic [                3:0] reg_window,
+    input logic [               15:0] reg_lim_level,
+    input logic [               31:0] reg_fsc_cfg,
+    input logic [               31:0] reg_fsc_thr,
+    input logic [               31:0] reg_adp_cfg,
+    input logic [               23:0] reg_adp_lambda,
+    input logic [               31:0] reg_adp_sched,
+    input logic [               31:0] reg_cap_cfg,
+    input logic [               31:0] reg_cap_qual,
+    input logic [               13:0] reg_irq_en,
+    input logic [NUM_CARRIERS*32-1:0] reg_sh_freq,
+    input logic [ NUM_CARRIERS*2-1:0] reg_sh_class,
+    input logic [NUM_CARRIERS*16-1:0] reg_sh_budget,
+    input logic [   NUM_CARRIERS-1:0] reg_sh_enable,
+    input logic [NUM_CARRIERS*32-1:0] reg_act_freq,
+    input logic [ NUM_CARRIERS*2-1:0] reg_act_class,
+    input logic [NUM_CARRIERS*16-1:0] reg_act_budget,
+    input logic [   NUM_CARRIERS-1:0] reg_act_enable,
+    input logic                       reg_cmd_commit,
+    input logic                       reg_cmd_swap,
+    input logic [               13:0] reg_status_clr,
+    input logic [               13:0] reg_cnt_clr,
+    input logic                       reg_coef_wr_en,
+    input logic                       reg_coef_wr_bank,
+    input logic                       seq_commit_apply,
+    input logic                       seq_commit_pending,
+    input logic                       seq_swap_ok,
+    input logic [                1:0] seq_coef_wr_ok
+);
+
+  `include "vl_defs.vh"
+  `include "vl_regmap.vh"
+
+  localparam int CHK_CAR_W = VL_FREQ_W + VL_CLASS_W + VL_BUDGET_W + 1;
+  localparam int CHK_CTRL_BITS = 6;
+  localparam int CHK_FRAME_W = 5;
+  localparam int CHK_WORD_W = 32;
+  localparam int CHK_WORD_REGS = 6;
+  localparam int CHK_LAMBDA_W = 24;
+  localparam int CHK_GLOBAL_W = CHK_CTRL_BITS + CHK_FRAME_W + 2 * VL_THRESH_W + VL_WINDOW_W +
+      CHK_WORD_REGS * CHK_WORD_W + CHK_LAMBDA_W + VL_NUM_STATUS;
+
+  wire chk_access = psel && penable;
+
+  wire chk_effect = reg_cmd_commit || reg_cmd_swap || reg_coef_wr_en ||
+      (|reg_status_clr) || (|reg_cnt_clr);
+
+  wire [NUM_CARRIERS*CHK_CAR_W-1:0] chk_shadow = {
+    reg_sh_freq, reg_sh_class, reg_sh_budget, reg_sh_enable
+  };
+  wire [CHK_GLOBAL_W-1:0] chk_global = {
+    reg_enable,
+    reg_cfr_en,
+    reg_dpd_bypass,
+    reg_lim_en,
+    reg_adapt_en,
+    reg_adapt_cont,
+    reg_frame_log2,
+    reg_threshold,
+    reg_window,
+    reg_lim_level,
+    reg_fsc_cfg,
+    reg_fsc_thr,
+    reg_adp_cfg,
+    reg_adp_lambda,
+    reg_adp_sched,
+    reg_cap_cfg,
+    reg_cap_qual,
+    reg_irq_en
+  };
+  wire [NUM_CARRIERS*CHK_CAR_W-1:0] chk_active = {
+    reg_act_freq, reg_act_class, reg_act_budget, reg_act_enable
+  };
+
+  // ---------------------------------------------------------------------------
+  // Previous cycle
+  // ---------------------------------------------------------------------------
+  logic chk_first_prev;
+  logic [NUM_CARRIERS*CHK_CAR_W-1:0] chk_shadow_prev;
+  logic [NUM_CARRIERS*CHK_CAR_W-1:0] chk_active_prev;
+  logic [CHK_GLOBAL_W-1:0] chk_global_prev;
+
+  always_ff @(posedge clk) begin
+    chk_first_prev  <= chk_access && !pready;
+    chk_shadow_prev <= chk_shadow;
+    chk_active_prev <= chk_active;
+    chk_global_prev <= chk_global;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && prdata == '0)
+  else $error("APB outputs active during reset");
+
+  // ---------------------------------------------------------------------------
+  // APB handshake
+  // ---------------------------------------------------------------------------
+  a_first_access_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_access && !pready |=> pready)
+  else $error("pready missing in the second access cycle");
+
+  a_ready_in_second_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> chk_access && chk_first_prev)
+  else $error("pready outside the second access cycle");
+
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else $error("pslverr outside the completing cycle");
+
+  a_rdata_only_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pready && !pwrite) |-> prdata == '0)
+  else $error("prdata nonzero outside the completing cycle of a read");
+
+  // ---------------------------------------------------------------------------
+  // Refused transfers
+  // ---------------------------------------------------------------------------
+  a_error_no_effect :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> !chk_effect)
+  else $error("a refused transfer issued a command, clear or coefficient write");
+
+  a_error_keeps_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && pslverr |=> chk_shadow == chk_shadow_prev && chk_global == chk_global_prev)
+  else $error("a refused transfer changed a register");
+
+  a_effect_on_accepted_write :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_effect |-> pready && pwrite && !pslverr)
+  else $error("command or clear outside the completing cycle of an accepted write");
+
+  a_pulses_single :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_effect |=> !chk_effect)
+  else $error("command or clear held for more than one cycle");
+
+  // ---------------------------------------------------------------------------
+  // Commit and banks
+  // ---------------------------------------------------------------------------
+  a_shadow_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_commit_pending |=> chk_shadow == chk_shadow_prev)
+  else $error("shadow register written while a commit is pending");
+
+  a_commit_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_commit |-> !seq_commit_pending)
+  else $error("commit issued while one is pending");
+
+  a_active_on_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_commit_apply |=> chk_active == chk_shadow_prev)
+  else $error("active carrier registers differ from the shadow after a commit");
+
+  a_active_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_commit_apply |=> chk_active == chk_active_prev)
+  else $error("active carrier register changed without a commit");
+
+  a_coef_write_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_coef_wr_en |-> seq_coef_wr_ok[reg_coef_wr_bank])
+  else $error("coefficient write forwarded to a bank that may not be written");
+
+  a_swap_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_swap |-> seq_swap_ok)
+  else $error("swap issued while not allowed");
+
+  // ---------------------------------------------------------------------------
+  // Clamped fields
+  // ---------------------------------------------------------------------------
+  a_frame_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(reg_frame_log2) >= VL_FRAME_MIN && int'(reg_frame_log2) <= VL_FRAME_MAX)
+  else $error("FRAME_LOG2 outside its range");
+
+  a_window_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_window != '0 && int'(reg_window) <= VL_WINDOW_MAX)
+  else $error("WINDOW outside its range");
+
+endmodule
