@@ -1,0 +1,21 @@
+# ============================================================================
+# tools.mk : commands of the team's synthesis and simulation tools
+# ============================================================================
+# Every command line that names the team's tools lives here. The Makefile
+# and the scripts in dv/ and scripts/ only see these variables.
+
+# ----------------------------------------------------------------------------
+# Simulator
+# ----------------------------------------------------------------------------
+# Templates filled in by dv/run_tests.py: {flist} {top} {seed} {defines}
+# {plusargs}. Parameters reach the testbench as +define+ macros.
+SIM_TEMPLATE     = poppy sim -f {flist} --top {top} --seed {seed} {defines} {plusargs}
+SIM_RANDOM_INIT  = --two-state=random:{seed} --two-state-module vl_top
+SIM_DEFINE       = +define+{name}={value}
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+# The chip rules refuse latches, combinational loops and undriven or multiply
+# driven nets. Without them the reader only parses.
+ELAB_CMD         = gatesyn lint --top vl_top --rules chip --no-latches -f
