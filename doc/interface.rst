@@ -69,8 +69,8 @@ Port              Dir   Width  Description
 2.1 Reset
 ---------
 
-While ``rst_n`` is low, and for up to three cycles after it rises, the block
-is in reset. ``s_axis_tready``, ``pready``, ``dac_valid``, ``dac_i``,
+While ``rst_n`` is low, and for three cycles after it rises, the block is in
+reset. Edge 0 (section 2.2) is the fourth rising edge after ``rst_n`` rises. ``s_axis_tready``, ``pready``, ``dac_valid``, ``dac_i``,
 ``dac_q`` and ``irq`` are low, ``prdata`` is zero and ``pslverr`` is low.
 No transfer is accepted on either port and the feedback port is ignored.
 Every register takes its reset value. The coefficient bank 0 holds the
@@ -86,7 +86,9 @@ first cycle out of reset completes normally.
 ---------
 
 ``s_axis_tready`` is high in every cycle out of reset in which ``CTRL.ENABLE``
-is set. The block never applies back-pressure otherwise. Each cycle with
+is set. The block never applies back-pressure otherwise. A write of
+``CTRL.ENABLE`` that completes at edge ``c`` applies from the slot sampled at
+edge ``c + 2``. Each cycle with
 ``s_axis_tready`` high is one sample slot. A slot with ``s_axis_tvalid`` high
 carries the sample. A slot with ``s_axis_tvalid`` low is an underflow. It
 carries a zero sample marked invalid and increments the ``UNDERFLOW``
@@ -440,7 +442,8 @@ Addr     Name          Access  Reset         Fields
 =======  ============  ======  ============  =========================================
 
 ``FRAME_LOG2`` and ``WINDOW`` are stored clamped to their ranges, so a read
-returns the value in use. ``CFR_EFF`` bit 20 is set when the context of the
+returns the value in use. Every other field reads back as written, and the
+floor of ``LAMBDA`` is applied where the value is used. ``CFR_EFF`` bit 20 is set when the context of the
 current slot is active. The reset value of ``STATE`` shows bank 0 active and
 committed.
 
@@ -449,8 +452,8 @@ committed.
 
 Each counter holds a count in [30:0] and a sticky overflow bit in [31]. A
 counter that is at 0x7FFFFFFF stays there on an increment and sets its
-overflow bit and ``STATUS.CNT_OVF``. Any write to a counter clears it and its
-overflow bit (RC). A write that completes in the same cycle as an increment
+overflow bit and ``STATUS.CNT_OVF``. Any write to a counter, whatever its
+strobes, clears it and its overflow bit (RC). A write that completes in the same cycle as an increment
 leaves the count at 1, so no event is lost. An event reaches its counter and
 its STATUS bit within 300 cycles of the edge that samples its slot at the
 end of the pipeline stage where it is found (the input register for an
@@ -509,7 +512,7 @@ allowed. Writes follow section 6.4.
 8.5 Capture window
 ------------------
 
-``CAP_ADDR`` (0x800, RW) holds the sample index in [15:0] and the memory in
+``CAP_ADDR`` (0x800, RW, reset 0) holds the sample index in [15:0] and the memory in
 [17:16] (0 actuator input ``u``, 1 raw feedback, 2 aligned feedback). A read
 of ``CAP_DATA`` (0x804, RO) returns the selected sample, I in [15:0] and Q
 in [31:16], and then increments the index. ``CAP_DATA`` reads return

@@ -186,7 +186,7 @@ class Evaluation:
         ctrl = self.control.ctrl
         expect = np.full(segment.slots, bool(ctrl.reset & CTRL_ENABLE))
         for edge, value in zip(ctrl.edges, ctrl.values):
-            expect[edge + 1:] = bool(value & CTRL_ENABLE)
+            expect[edge + 2:] = bool(value & CTRL_ENABLE)
         wrong = np.flatnonzero(expect != segment.ready)
         self.ready_wrong = len(wrong)
         self.faults.extend((edge, "ready") for edge in wrong.tolist())

@@ -278,8 +278,8 @@ def test_incremental_run_matches_full_run(samples):
 def test_ready_follows_enable(tmp_path, samples):
     steps = [(100, "W", 0x008, 0x0, 0xF), (200, "W", 0x008, 0x1, 0xF), (203, "R", 0x080, 0, 0)]
     segment = generate(Params(), *samples, steps)
-    assert segment.ready[100] and not segment.ready[101] and not segment.ready[200]
-    assert segment.ready[201] and not segment.dac_valid[101 + 482]
+    assert segment.ready[101] and not segment.ready[102] and not segment.ready[201]
+    assert segment.ready[202] and not segment.dac_valid[102 + 482]
     path = tmp_path / "enable.trace"
     write_trace(path, segment, Params(), {"test": "enable"})
     assert check_trace.main([str(path), "--quiet"]) == 0

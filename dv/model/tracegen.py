@@ -22,7 +22,7 @@ def build_segment(params, in_i, in_q, tvalid, program):
     control = ControlModel(params, records, slots - 1).run()
     ready = np.full(slots, bool(control.ctrl.reset & CTRL_ENABLE))
     for edge, value in zip(control.ctrl.edges, control.ctrl.values):
-        ready[edge + 1:] = bool(value & CTRL_ENABLE)
+        ready[edge + 2:] = bool(value & CTRL_ENABLE)
     segment = Segment(0, 0)
     live = ready & np.asarray(tvalid, dtype=bool)
     columns = zip(ready.astype(int).tolist(), np.asarray(tvalid, dtype=int).tolist(),
