@@ -112,8 +112,10 @@ module vl_reg_chk #(
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
+  // From the second edge of a reset, because a run from random state starts
+  // with reset already low and its flip-flops only clear at the first edge.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && prdata == '0)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pready && !pslverr && prdata == '0)
   else $error("APB outputs active during reset");
 
   // ---------------------------------------------------------------------------

@@ -1,0 +1,22 @@
+// ============================================================================
+// vl_bind.sv : bind the unit checkers into the design
+// ============================================================================
+
+bind vl_pk vl_pk_chk u_pk_chk (.*);
+
+bind vl_cpg vl_cpg_chk u_cpg_chk (.*);
+
+bind vl_fsc vl_fsc_chk #(.NUM_CARRIERS(NUM_CARRIERS)) u_fsc_chk (.*);
+
+bind vl_act vl_act_chk #(
+    .DPD_ORDER (DPD_ORDER),
+    .DPD_MEMORY(DPD_MEMORY)
+) u_act_chk (.*);
+
+bind vl_reg vl_reg_chk #(.NUM_CARRIERS(NUM_CARRIERS)) u_reg_chk (.*);
+
+bind vl_seq vl_seq_chk u_seq_chk (.*);
+
+bind vl_top vl_axis_chk u_axis_chk (.*);
+
+bind vl_top vl_apb_chk u_apb_chk (.*);

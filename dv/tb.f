@@ -1,0 +1,14 @@
+-f rtl/vl_top.f
++incdir+dv/tb
+dv/checkers/vl_axis_chk.sv
+dv/checkers/vl_apb_chk.sv
+dv/checkers/vl_pk_chk.sv
+dv/checkers/vl_cpg_chk.sv
+dv/checkers/vl_fsc_chk.sv
+dv/checkers/vl_act_chk.sv
+dv/checkers/vl_reg_chk.sv
+dv/checkers/vl_seq_chk.sv
+dv/checkers/vl_bind.sv
+dv/tb/vl_tb_if.sv
+dv/tb/vl_tb_pkg.sv
+dv/tb/tb.sv

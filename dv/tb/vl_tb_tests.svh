@@ -1,0 +1,1003 @@
+// ============================================================================
+// vl_tb_tests.svh : top-level tests
+// ============================================================================
+
+class vl_tests extends vl_env;
+
+  function new(virtual vl_sys_if sys, virtual vl_axis_if axis, virtual vl_apb_if apb,
+               int num_carriers, int dpd_order, int dpd_memory, int cap_depth,
+               string test_name, int seed);
+    super.new(sys, axis, apb, num_carriers, dpd_order, dpd_memory, cap_depth, test_name, seed);
+  endfunction
+
+  // ==========================================================================
+  // Common steps
+  // ==========================================================================
+  // slots is the least number of DAC records the test will write
+  task start_test(int slots);
+    trace.param_int("slots", slots);
+    if (!$test$plusargs("MAX_CYCLES=")) max_cycles = 3 * slots + 40000;
+    release_reset(6);
+  endtask
+
+  task load_stream(int length, real rms);
+    shortint stream_i[];
+    shortint stream_q[];
+    modulator.generate_samples(length, rms, stream_i, stream_q);
+    source.load(stream_i, stream_q);
+  endtask
+
+  // Full-scale corner values every spacing samples, to reach saturation paths
+  function void insert_corners(int spacing);
+    shortint corner_i[8] = '{32767, -32768, 32767, -32768, 0, -32768, 32767, -1};
+    shortint corner_q[8] = '{32767, -32768, -32768, 32767, -32768, 0, 1, 32767};
+    for (int n = spacing; n < source.stream_i.size(); n += spacing) begin
+      source.stream_i[n] = corner_i[(n/spacing)%8];
+      source.stream_q[n] = corner_q[(n/spacing)%8];
+    end
+  endfunction
+
+  task write_ctrl_bit(int index, bit value);
+    bit [31:0] next = ctrl;
+    next[index] = value;
+    reg_write(REG_CTRL, next);
+  endtask
+
+  // Fair-share steps are written as zero, so that the weights and threshold
+  // stay exactly as committed.
+  task configure_cfr(int log2_frame, int thresh, int window, bit enable);
+    reg_write(REG_FRAME, 32'(log2_frame));
+    reg_write(REG_CFR_CFG, {12'h0, 4'(window), 16'(thresh)});
+    reg_write(REG_FSC_CFG, 32'h0000_0000);
+    reg_write(REG_FSC_THR, 32'h7FFF_0000);
+    cfr_cfg = {12'h0, 4'(window), 16'(thresh)};
+    write_ctrl_bit(CTRL_CFR_EN, enable);
+  endtask
+
+  task write_carrier(int carrier, vl_carrier settings, bit enable);
+    reg_write(carrier_addr(carrier, CAR_SH_FREQ), freq_word(settings.mhz));
+    reg_write(carrier_addr(carrier, CAR_SH_CFG), sh_cfg_value(enable, settings.pulse_class));
+    reg_write(carrier_addr(carrier, CAR_SH_BUDGET), 32'(settings.budget));
+  endtask
+
+  function bit any_carrier_enabled();
+    for (int c = 0; c < num_carriers; c++) if (sh_cfg[c][0]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit [31:0] expected_weight(int carrier);
+    longint total = 0;
+    for (int c = 0; c < num_carriers; c++) if (sh_cfg[c][0]) total += longint'(sh_budget[c]);
+    if (!sh_cfg[carrier][0] || total == 0) return '0;
+    return 32'((longint'(sh_budget[carrier]) * 16384) / total);
+  endfunction
+
+  function bit [31:0] expected_state();
+    bit [31:0] value = '0;
+    value[STATE_COMMIT_PEND] = commit_pending;
+    value[STATE_PULSE_BANK] = 1'(pulse_bank);
+    value[STATE_PULSE_VALID] = pulse_valid;
+    value[STATE_COEF_ACTIVE] = 1'(coef_active);
+    value[STATE_COEF_COMMIT] = 1'(coef_active);
+    value[STATE_HOST_LOADED] = host_loaded[0];
+    value[STATE_HOST_LOADED+1] = host_loaded[1];
+    return value;
+  endfunction
+
+  // SYNTH_BUSY is left out because its timing is implementation-defined
+  task check_state(string when);
+    reg_check(REG_STATE, expected_state(), ~(32'h1 << STATE_SYNTH_BUSY), {"STATE ", when});
+  endtask
+
+  task check_cfr_in_force(string when);
+    bit [31:0] expected = cfr_cfg;
+    expected[EFF_ACTIVE] = ctrl[CTRL_CFR_EN] && pulse_valid;
+    expected[EFF_BANK] = 1'(pulse_bank);
+    expected[EFF_VALID] = pulse_valid;
+    reg_check(REG_CFR_EFF, expected, '1, {"CFR_EFF ", when});
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Carrier commit
+  // --------------------------------------------------------------------------
+  // Polls by rewriting a shadow register with its own value until the write is
+  // accepted. The applying frame start F lies after the last refused write,
+  // because a write completing at edge F-1 is still refused.
+  task commit(output int frame_start, input bit probe = 1'b0);
+    int        command_edge;
+    int        refused_edge;
+    int        frame_length = 1 << frame_log2;
+    int        give_up;
+    bit        err;
+    bit        new_valid = any_carrier_enabled();
+    bit [31:0] old_freq = sh_freq[0];
+
+    reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
+    command_edge = master.done_edge;
+    commit_pending = 1'b1;
+    if (ctrl[CTRL_CFR_EN] && new_valid) monitor.exact_close(command_edge - 128);
+    tb_note($sformatf("commit issued at edge %0d", command_edge));
+
+    if (probe) begin
+      reg_check(REG_STATE, 32'h1 << STATE_COMMIT_PEND, 32'h1 << STATE_COMMIT_PEND,
+                "COMMIT_PEND after CMD.COMMIT");
+      reg_write_refused(carrier_addr(0, CAR_SH_FREQ), ~old_freq, 4'hF, "shadow write while pending");
+      reg_write_refused(carrier_addr(num_carriers - 1, CAR_SH_CFG), 32'h31, 4'hF,
+                        "shadow write while pending");
+      reg_write_refused(REG_CMD, 32'h1 << CMD_COMMIT, 4'hF, "COMMIT while pending");
+      reg_check(carrier_addr(0, CAR_SH_FREQ), old_freq, '1, "shadow after refused write");
+    end
+
+    refused_edge = command_edge;
+    give_up = command_edge + COMMIT_READY_SLOTS + 3 * frame_length;
+    do begin
+      run_slots(test_rng.range(12, 40));
+      master.write(carrier_addr(0, CAR_SH_BUDGET), sh_budget[0], 4'hF, err);
+      check_wait_states(carrier_addr(0, CAR_SH_BUDGET));
+      if (err) begin
+        refused_edge = master.done_edge;
+        cover_hit("shadow write refused while COMMIT_PEND");
+      end
+      if (master.done_edge > give_up) begin
+        tb_error($sformatf("commit issued at edge %0d not applied by edge %0d", command_edge,
+                           master.done_edge));
+        break;
+      end
+    end while (err);
+
+    frame_start = ((refused_edge + frame_length) / frame_length) * frame_length;
+    if (frame_start > master.done_edge)
+      tb_error($sformatf("no frame start between refused write at %0d and accepted write at %0d",
+                         refused_edge, master.done_edge));
+    if (frame_start > command_edge + COMMIT_READY_SLOTS + frame_length)
+      tb_error($sformatf("commit issued at edge %0d applied at frame start %0d, too late",
+                         command_edge, frame_start));
+    tb_note($sformatf("commit applied at frame start %0d", frame_start));
+    cover_hit(new_valid ? "commit with carriers" : "commit with no carrier enabled");
+
+    commit_pending = 1'b0;
+    pulse_bank = 1 - pulse_bank;
+    pulse_valid = new_valid;
+    check_state("after commit");
+    check_cfr_in_force("after commit");
+    reg_check(REG_STATUS, 32'h1 << ST_COMMIT_DONE, 32'h1 << ST_COMMIT_DONE, "COMMIT_DONE");
+    reg_write(REG_STATUS, 32'h1 << ST_COMMIT_DONE);
+    for (int c = 0; c < num_carriers; c++) begin
+      reg_check(carrier_addr(c, CAR_ACT_FREQ), sh_freq[c], '1, "ACT_FREQ");
+      reg_check(carrier_addr(c, CAR_ACT_CFG), sh_cfg[c], '1, "ACT_CFG");
+      reg_check(carrier_addr(c, CAR_ACT_BUDGET), sh_budget[c], '1, "ACT_BUDGET");
+      reg_check(carrier_addr(c, CAR_WEIGHT), expected_weight(c), 32'hFFFF, "WEIGHT");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Coefficients
+  // --------------------------------------------------------------------------
+  function void random_coefficients(ref bit [31:0] values[]);
+    int re;
+    int im;
+    values = new[COEF_ROWS * COEF_STRIDE];
+    foreach (values[index]) values[index] = '0;
+    for (int k = 1; k <= dpd_order; k++) begin
+      for (int m = 0; m < dpd_memory; m++) begin
+        if (k == 1 && m == 0) begin
+          re = 16384 + test_rng.range(-4000, 2000);
+          im = test_rng.range(-2000, 2000);
+        end else if (k == 1) begin
+          re = test_rng.range(-1200, 1200);
+          im = test_rng.range(-1200, 1200);
+        end else begin
+          re = test_rng.range(-700, 700);
+          im = test_rng.range(-700, 700);
+        end
+        values[COEF_STRIDE*(k-1)+m] = {16'(im), 16'(re)};
+      end
+    end
+  endfunction
+
+  // Some entries go in as two half-word writes to exercise the strobes
+  task load_bank(int bank, bit [31:0] values[]);
+    int index;
+    for (int k = 1; k <= dpd_order; k++) begin
+      for (int m = 0; m < dpd_memory; m++) begin
+        index = COEF_STRIDE * (k - 1) + m;
+        if (test_rng.chance(250)) begin
+          reg_write(coef_addr(bank, k, m), values[index], 4'b0011);
+          reg_write(coef_addr(bank, k, m), values[index], 4'b1100);
+        end else reg_write(coef_addr(bank, k, m), values[index]);
+      end
+    end
+    host_loaded[bank] = 1'b1;
+    cover_hit("coefficient bank loaded");
+  endtask
+
+  task check_bank(int bank);
+    for (int k = 1; k <= dpd_order; k++) begin
+      for (int m = 0; m < dpd_memory; m++)
+        reg_check(coef_addr(bank, k, m), coef_bank[bank][COEF_STRIDE*(k-1)+m], '1,
+                  $sformatf("coefficient bank %0d a[%0d][%0d]", bank, k, m));
+    end
+  endtask
+
+  // Swap the idle, host-loaded bank in
+  task host_swap(output int swap_edge);
+    reg_write(REG_CMD, 32'h1 << CMD_SWAP);
+    swap_edge = master.done_edge;
+    coef_active = 1 - coef_active;
+    monitor.exact_close(swap_edge - SWITCH_BEFORE);
+    cover_hit("host swap");
+  endtask
+
+  // Load a random set into the idle bank, swap it in and check the result
+  task install_random_set();
+    bit [31:0] values[];
+    int        idle = 1 - coef_active;
+    int        swap_edge;
+    random_coefficients(values);
+    load_bank(idle, values);
+    check_bank(idle);
+    check_state("after bank load");
+    host_swap(swap_edge);
+    run_slots(DAC_OFFSET + 120);
+    check_state("after host swap");
+    reg_check(REG_STATUS, 32'h1 << ST_SWAP_DONE, 32'h1 << ST_SWAP_DONE, "SWAP_DONE");
+    reg_write(REG_STATUS, 32'h1 << ST_SWAP_DONE);
+    reg_write_refused(coef_addr(coef_active, 1, 0), 32'h0000_4000, 4'hF, "active bank");
+  endtask
+
+  task set_bypass(bit on);
+    write_ctrl_bit(CTRL_DPD_BYPASS, on);
+    if (on) monitor.exact_open(master.done_edge + SWITCH_AFTER + 1);
+    else monitor.exact_close(master.done_edge - SWITCH_BEFORE);
+    cover_hit(on ? "bypass on in traffic" : "bypass off in traffic");
+  endtask
+
+  // Adaptation runs only in a short window well inside a frame, so that no
+  // capture is scheduled.
+  task adapt_window_start();
+    int frame_length = 1 << frame_log2;
+    while ((edge_now() % frame_length) > frame_length - 400 || (edge_now() % frame_length) < 50)
+      @(posedge sys.clk);
+    write_ctrl_bit(CTRL_ADAPT_EN, 1'b1);
+  endtask
+
+  task adapt_window_end();
+    bit [31:0] state;
+    write_ctrl_bit(CTRL_ADAPT_EN, 1'b0);
+    for (int poll = 0; poll < 64; poll++) begin
+      reg_read(REG_STATE, state);
+      if (state[STATE_ENGINE+:4] == 4'h0) return;
+    end
+    tb_error("adaptation engine not idle after ADAPT_EN cleared");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset values
+  // --------------------------------------------------------------------------
+  task check_reset_values();
+    int underflow_count = monitor.underflows(0, segment_edge + 1);
+    bit [31:0] mask;
+    bit [31:0] expected;
+    foreach (reg_table.addr[index]) begin
+      mask = '1;
+      if (reg_table.addr[index] == REG_STATUS && underflow_count > 0) mask[ST_UNDERFLOW] = 1'b0;
+      reg_check(reg_table.addr[index], reg_table.reset[index], mask,
+                {reg_table.name[index], " reset value"});
+    end
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      if (index != CNT_UNDERFLOW || underflow_count == 0)
+        reg_check(counter_addr(index), '0, '1, "counter reset value");
+    end
+    for (int c = 0; c < num_carriers; c++) begin
+      for (int offset = 0; offset < 8; offset++)
+        reg_check(carrier_addr(c, 5'(4 * offset)), '0, '1, "carrier register reset value");
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int k = 1; k <= dpd_order; k++) begin
+        for (int m = 0; m < dpd_memory; m++) begin
+          expected = (bank == 0 && k == 1 && m == 0) ? COEF_IDENTITY : '0;
+          reg_check(coef_addr(bank, k, m), expected, '1, "coefficient reset value");
+        end
+      end
+    end
+    cover_hit("reset values read");
+  endtask
+
+  // Read a counter once its events have been quiet long enough to be exact
+  task check_counter(int index, int expected, string what);
+    reg_check(counter_addr(index), 32'(expected), '1, what);
+  endtask
+
+  task read_cfr_counters();
+    bit [31:0] unserved1;
+    bit [31:0] unserved2;
+    reg_read(counter_addr(CNT_UNSERVED1), unserved1);
+    reg_read(counter_addr(CNT_UNSERVED2), unserved2);
+    tb_note($sformatf("UNSERVED1 %0d UNSERVED2 %0d", unserved1, unserved2));
+    if (unserved1 != 0) cover_hit("unserved peak in pass 1");
+    if (unserved2 != 0) cover_hit("unserved peak in pass 2");
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // --------------------------------------------------------------------------
+  // passthrough: carriers disabled, bypass on, then off, then CFR enabled
+  // --------------------------------------------------------------------------
+  task test_passthrough();
+    vl_carrier carrier;
+    carrier = new(15.0, 1, 1'b0, 0);
+    modulator.add(carrier);
+    carrier = new(-30.0, 2, 1'b1, 0);
+    modulator.add(carrier);
+    load_stream(24000, 0.14);
+    insert_corners(97);
+    source.set_gaps(30, 4);
+    start_test(20500);
+
+    write_ctrl_bit(CTRL_DPD_BYPASS, 1'b1);
+    cover_hit("bypass with all carriers disabled");
+    run_until(7000);
+
+    write_ctrl_bit(CTRL_DPD_BYPASS, 1'b0);
+    cover_hit("identity coefficients with no valid pulse");
+    run_until(13000);
+
+    configure_cfr(10, 1000, 2, 1'b1);
+    run_until(15500);
+    check_cfr_in_force("with CFR_EN and no valid pulse");
+    check_state("pass-through");
+    run_until(20500);
+    min_exact_outputs = 18000;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // cfr1: one carrier, threshold low enough for many peaks
+  // --------------------------------------------------------------------------
+  task test_cfr1();
+    vl_carrier carrier;
+    int        frame_start;
+    carrier = new(20.0, 1, 1'b0, 3277);
+    modulator.add(carrier);
+    load_stream(36000, 0.2);
+    source.set_gaps(10, 3);
+    start_test(30000);
+
+    configure_cfr(10, 8520, 4, 1'b1);
+    write_carrier(0, carrier, 1'b1);
+    commit(frame_start);
+    monitor.count_above(frame_start + 256, 8520.0);
+    run_until(30000);
+
+    source.paused = 1'b1;
+    run_slots(COUNT_SETTLE + 200);
+    read_cfr_counters();
+    source.paused = 1'b0;
+    check_cfr_in_force("at the end");
+    require_fewer_peaks = 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // cfr8: eight carriers, QPSK and 16-QAM, 4.8 and 9.6 Msym/s
+  // --------------------------------------------------------------------------
+  task test_cfr8();
+    real       mhz[8] = '{-45.0, -32.0, -22.0, -8.0, 4.0, 17.0, 28.0, 42.0};
+    int        budget[8] = '{5243, 1966, 3277, 2621, 3932, 5243, 1966, 3277};
+    vl_carrier carrier[8];
+    int        frame_start;
+    for (int c = 0; c < 8; c++) begin
+      carrier[c] = new(mhz[c], (c % 2 == 0) ? 1 : 0, c % 3 == 0, budget[c]);
+      modulator.add(carrier[c]);
+    end
+    load_stream(44000, 0.1);
+    source.set_gaps(5, 2);
+    start_test(38000);
+
+    configure_cfr(10, 7340, 4, 1'b1);
+    for (int c = 0; c < num_carriers && c < 8; c++) write_carrier(c, carrier[c], 1'b1);
+    commit(frame_start, 1'b1);
+    monitor.count_above(frame_start + 256, 7340.0);
+    run_until(38000);
+
+    source.paused = 1'b1;
+    run_slots(COUNT_SETTLE + 200);
+    read_cfr_counters();
+    source.paused = 1'b0;
+    require_fewer_peaks = 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // cluster: bursts of nine isolated peaks against six generators per pass
+  // --------------------------------------------------------------------------
+  task test_cluster();
+    vl_carrier carrier;
+    int        frame_start;
+    int        bursts = 0;
+    int        excess;
+    bit [31:0] unserved1;
+    carrier = new(0.0, 3, 1'b0, 3277);
+    modulator.add(carrier);
+    load_stream(34000, 0.05);
+    start_test(27000);
+
+    configure_cfr(10, 9830, 4, 1'b1);
+    write_carrier(0, carrier, 1'b1);
+    commit(frame_start);
+    source.cluster_level = 24576;
+    source.start_clusters();
+    run_until(27000);
+
+    source.cluster_mode = 1'b0;
+    source.paused = 1'b1;
+    run_slots(COUNT_SETTLE + 200);
+    foreach (source.cluster_last_edge[index]) begin
+      if (source.cluster_first_edge[index] >= frame_start) bursts++;
+    end
+    excess = source.cluster_peaks - GENERATORS_PER_PASS;
+    reg_read(counter_addr(CNT_UNSERVED1), unserved1);
+
+    // one burst may straddle the commit and one may be cut short at the end
+    if (unserved1 < excess * bursts || unserved1 > excess * (bursts + 2))
+      tb_error($sformatf("UNSERVED1 %0d after %0d bursts of %0d peaks, expected %0d to %0d",
+                         unserved1, bursts, source.cluster_peaks, excess * bursts,
+                         excess * (bursts + 2)));
+    read_cfr_counters();
+    reg_check(REG_STATUS, 32'h1 << ST_UNSERVED, 32'h1 << ST_UNSERVED, "STATUS.UNSERVED");
+    reg_write(counter_addr(CNT_UNSERVED1), 32'h0);
+    check_counter(CNT_UNSERVED1, 0, "UNSERVED1 after clear");
+    source.paused = 1'b0;
+    cover_hit("generators exhausted");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // coef: host-loaded coefficient sets, refused writes and swaps
+  // --------------------------------------------------------------------------
+  task test_coef();
+    vl_carrier carrier;
+    int        swap_edge;
+    carrier = new(-20.0, 2, 1'b1, 0);
+    modulator.add(carrier);
+    carrier = new(35.0, 1, 1'b0, 0);
+    modulator.add(carrier);
+    load_stream(30000, 0.15);
+    source.set_gaps(20, 3);
+    start_test(24500);
+
+    run_until(1000);
+    reg_write_refused(coef_addr(0, 1, 0), 32'h0000_2000, 4'hF, "active bank");
+    reg_write_refused(coef_addr(0, dpd_order, dpd_memory - 1), 32'h0000_0100, 4'hF, "active bank");
+    reg_write_refused(REG_CMD, 32'h1 << CMD_SWAP, 4'hF, "idle bank not host-loaded");
+    check_bank(0);
+
+    adapt_window_start();
+    reg_write_refused(coef_addr(1, 1, 0), 32'h0000_2000, 4'hF, "ADAPT_EN set");
+    reg_write_refused(REG_CMD, 32'h1 << CMD_SWAP, 4'hF, "ADAPT_EN set");
+    adapt_window_end();
+    check_bank(1);
+    check_state("after refused writes");
+
+    if (dpd_memory < COEF_STRIDE) begin
+      reg_write_refused(coef_addr(1, 1, dpd_memory), 32'h0000_1000, 4'hF, "unmapped tap");
+      reg_read_refused(coef_addr(1, 1, dpd_memory), "unmapped tap");
+    end
+    reg_write_refused(coef_addr(1, dpd_order + 1, 0), 32'h0000_1000, 4'hF, "unmapped order");
+    reg_read_refused(coef_addr(0, dpd_order + 1, 0), "unmapped order");
+
+    install_random_set();
+    run_until(9000);
+    install_random_set();
+    check_bank(1 - coef_active);
+    run_until(16000);
+    install_random_set();
+    run_until(22000);
+
+    // the idle bank keeps its host-loaded flag, so it can be swapped back
+    host_swap(swap_edge);
+    run_slots(DAC_OFFSET + 120);
+    check_state("after swapping back");
+    run_until(24500);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // limiter: limit below the peaks, bypass in the middle
+  // --------------------------------------------------------------------------
+  task test_limiter();
+    real       mhz[4] = '{-40.0, -12.0, 10.0, 36.0};
+    vl_carrier carrier;
+    int        limit = 9830;
+    real       level = real'(limit) * 1.001 + 4.0;
+    bit [31:0] clips_before;
+    bit [31:0] clips_after;
+    for (int c = 0; c < 4; c++) begin
+      carrier = new(mhz[c], c % 3, c % 2 == 1, 0);
+      modulator.add(carrier);
+    end
+    load_stream(28000, 0.15);
+    source.set_gaps(10, 2);
+    start_test(23500);
+
+    reg_write(REG_LIM_CFG, 32'(limit));
+    write_ctrl_bit(CTRL_LIM_EN, 1'b1);
+    monitor.exact_close(master.done_edge - SWITCH_BEFORE);
+    monitor.bound_magnitude(master.done_edge + SWITCH_AFTER + 1, OPEN_END, level);
+    run_until(9000);
+
+    set_bypass(1'b1);
+    monitor.bound_close(master.done_edge - SWITCH_BEFORE);
+    run_slots(2000);
+    reg_read(counter_addr(CNT_LIM_CLIP), clips_before);
+    run_slots(2500);
+    reg_read(counter_addr(CNT_LIM_CLIP), clips_after);
+    if (clips_before == 0) tb_error("LIM_CLIP is zero with a limit below the peaks");
+    if (clips_after != clips_before)
+      tb_error($sformatf("LIM_CLIP moved from %0d to %0d in DPD bypass", clips_before,
+                         clips_after));
+    cover_hit("limiter clip");
+
+    set_bypass(1'b0);
+    monitor.bound_magnitude(master.done_edge + SWITCH_AFTER + 1, OPEN_END, level);
+    run_until(20000);
+
+    write_ctrl_bit(CTRL_LIM_EN, 1'b0);
+    monitor.bound_close(master.done_edge - SWITCH_BEFORE);
+    monitor.exact_open(master.done_edge + SWITCH_AFTER + 1);
+    run_until(21000);
+    reg_check(REG_STATUS, 32'h1 << ST_LIM_CLIP, 32'h1 << ST_LIM_CLIP, "STATUS.LIM_CLIP");
+    run_until(23500);
+    min_bounded_outputs = 8000;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // bypass: DPD bypass toggled in traffic with a non-identity set
+  // --------------------------------------------------------------------------
+  task test_bypass();
+    vl_carrier carrier;
+    bit        on = 1'b0;
+    carrier = new(-25.0, 2, 1'b0, 0);
+    modulator.add(carrier);
+    carrier = new(5.0, 0, 1'b1, 0);
+    modulator.add(carrier);
+    carrier = new(30.0, 1, 1'b1, 0);
+    modulator.add(carrier);
+    load_stream(34000, 0.15);
+    source.set_gaps(30, 5);
+    start_test(29000);
+
+    install_random_set();
+    run_until(5000);
+    for (int toggle = 0; toggle < 6; toggle++) begin
+      on = !on;
+      set_bypass(on);
+      run_slots(test_rng.range(3000, 4000));
+    end
+    run_until(29000);
+    min_exact_outputs = 5000;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // underflow: gaps, UNDERFLOW count, disabled input, collisions
+  // --------------------------------------------------------------------------
+  task test_underflow();
+    vl_carrier carrier;
+    int        clear_edge;
+    bit [31:0] count;
+    int        low;
+    int        high;
+    carrier = new(10.0, 1, 1'b1, 0);
+    modulator.add(carrier);
+    carrier = new(-35.0, 0, 1'b0, 0);
+    modulator.add(carrier);
+    load_stream(28000, 0.12);
+    start_test(24000);
+
+    // counted gaps
+    source.set_gaps(60, 8);
+    run_until(5000);
+    source.set_gaps(0, 1);
+    run_slots(COUNT_SETTLE + 100);
+    count = 32'(monitor.underflows(0, segment_edge + 1));
+    if (count < 100) tb_error($sformatf("only %0d underflow slots generated", count));
+    check_counter(CNT_UNDERFLOW, int'(count), "UNDERFLOW after gaps");
+    reg_check(REG_STATUS, 32'h1 << ST_UNDERFLOW, 32'h1 << ST_UNDERFLOW, "STATUS.UNDERFLOW");
+
+    // clear, then invalid slots with CTRL.ENABLE low, which are not counted
+    reg_write(counter_addr(CNT_UNDERFLOW), 32'h0);
+    clear_edge = master.done_edge;
+    check_counter(CNT_UNDERFLOW, 0, "UNDERFLOW after clear");
+    reg_write(REG_STATUS, 32'h1 << ST_UNDERFLOW);
+    reg_check(REG_STATUS, 32'h0, 32'h1 << ST_UNDERFLOW, "STATUS.UNDERFLOW after clear");
+    write_ctrl_bit(CTRL_ENABLE, 1'b0);
+    run_slots(2000);
+    write_ctrl_bit(CTRL_ENABLE, 1'b1);
+    run_slots(COUNT_SETTLE + 100);
+    check_counter(CNT_UNDERFLOW, 0, "UNDERFLOW with CTRL.ENABLE clear");
+    cover_hit("input disabled in traffic");
+
+    // one long underflow run
+    source.paused = 1'b1;
+    run_slots(300);
+    source.paused = 1'b0;
+    run_slots(COUNT_SETTLE + 100);
+    check_counter(CNT_UNDERFLOW, monitor.underflows(clear_edge + 1, segment_edge + 1),
+                  "UNDERFLOW after a 300-slot run");
+
+    // clears that meet a hardware event in every cycle
+    source.paused = 1'b1;
+    run_slots(400);
+    reg_write(REG_STATUS, 32'h1 << ST_UNDERFLOW);
+    reg_check(REG_STATUS, 32'h1 << ST_UNDERFLOW, 32'h1 << ST_UNDERFLOW,
+              "STATUS.UNDERFLOW cleared while set every cycle");
+    reg_write(counter_addr(CNT_UNDERFLOW), 32'h0);
+    clear_edge = master.done_edge;
+    run_slots(200);
+    source.paused = 1'b0;
+    run_slots(COUNT_SETTLE + 100);
+    reg_read(counter_addr(CNT_UNDERFLOW), count);
+    low = monitor.underflows(clear_edge + 1, segment_edge + 1);
+    high = monitor.underflows(clear_edge - 300, segment_edge + 1);
+    if (count < low || count > high || count == 0)
+      tb_error($sformatf("UNDERFLOW %0d after a clear in a run of underflows, expected %0d to %0d",
+                         count, low, high));
+    cover_hit("counter clear during increments");
+
+    source.set_gaps(20, 3);
+    run_until(24000);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // regs: reset values, access types, strobes, pslverr, counters, STATUS
+  // --------------------------------------------------------------------------
+  function bit [31:0] expected_after_write(int index, bit [31:0] old, bit [31:0] data,
+                                                     bit [3:0] strb);
+    bit [31:0] value = merge_strobes(old, data, strb) & reg_table.mask[index];
+    if (reg_table.addr[index] == REG_FRAME) begin
+      if (value[4:0] < FRAME_LOG2_MIN) value[4:0] = FRAME_LOG2_MIN;
+      if (value[4:0] > FRAME_LOG2_MAX) value[4:0] = FRAME_LOG2_MAX;
+    end
+    if (reg_table.addr[index] == REG_CFR_CFG) begin
+      if (value[19:16] < WINDOW_MIN) value[19:16] = WINDOW_MIN;
+      if (value[19:16] > WINDOW_MAX) value[19:16] = WINDOW_MAX;
+    end
+    return value;
+  endfunction
+
+  task test_regs();
+    vl_carrier carrier;
+    bit [31:0] value;
+    bit [31:0] current[$];
+    bit [31:0] data;
+    bit [ 3:0] strb;
+    bit [11:0] unmapped[$];
+    carrier = new(8.0, 1, 1'b0, 0);
+    modulator.add(carrier);
+    load_stream(26000, 0.1);
+    start_test(21000);
+
+    // reset values and the ignored address bits
+    check_reset_values();
+    reg_check(REG_ID | 12'h3, ID_VALUE, '1, "ID at byte offset 3");
+    reg_check(REG_BUILD | 12'h1, reg_table.reset[reg_table.find(REG_BUILD)], '1,
+              "BUILD at byte offset 1");
+    reg_check(REG_CMD, 32'h0, '1, "CMD reads zero");
+
+    // read-only registers refuse writes and keep their value
+    foreach (reg_table.addr[index]) begin
+      if (reg_table.access[index] != ACCESS_RO) continue;
+      reg_write_refused(reg_table.addr[index], ~reg_table.reset[index], 4'hF, "read-only");
+      reg_check(reg_table.addr[index], reg_table.reset[index], '1,
+                {reg_table.name[index], " after refused write"});
+    end
+    for (int c = 0; c < num_carriers; c++) begin
+      for (int offset = 3; offset < 8; offset++)
+        reg_write_refused(carrier_addr(c, 5'(4 * offset)), 32'hFFFF_FFFF, 4'hF, "read-only");
+    end
+    reg_write_refused(REG_CAP_DATA, 32'h1234_5678, 4'hF, "read-only");
+
+    // read-write registers with masks, clamps and random strobes
+    foreach (reg_table.addr[index]) current.push_back(reg_table.reset[index]);
+    for (int round = 0; round < 4; round++) begin
+      foreach (reg_table.addr[index]) begin
+        if (reg_table.access[index] != ACCESS_RW || reg_table.addr[index] == REG_CTRL) continue;
+        data = bus_rng.word();
+        strb = (round < 2) ? 4'hF : 4'(test_rng.range(1, 15));
+
+        // LAMBDA stays above its floor, whose read-back is not specified
+        if (reg_table.addr[index] == REG_ADP_LAMBDA &&
+            (merge_strobes(current[index], data, strb) & 32'h00FF_FFFF) < 32'h0000_8000) begin
+          strb = 4'hF;
+          data[15] = 1'b1;
+        end
+        reg_write(reg_table.addr[index], data, strb);
+        current[index] = expected_after_write(index, current[index], data, strb);
+        reg_check(reg_table.addr[index], current[index], '1, reg_table.name[index]);
+      end
+    end
+    if (frame_log2 != int'(current[reg_table.find(REG_FRAME)][4:0]))
+      tb_error("frame length copy out of step");
+
+    // strobes on CFR_CFG, one byte lane at a time
+    reg_write(REG_CFR_CFG, 32'h0004_4000);
+    reg_write(REG_CFR_CFG, 32'hABCD_1234, 4'b0001);
+    reg_check(REG_CFR_CFG, 32'h0004_4034, '1, "CFR_CFG after byte 0");
+    reg_write(REG_CFR_CFG, 32'hABCD_1234, 4'b0010);
+    reg_check(REG_CFR_CFG, 32'h0004_1234, '1, "CFR_CFG after byte 1");
+    reg_write(REG_CFR_CFG, 32'hABCD_1234, 4'b0100);
+    reg_check(REG_CFR_CFG, 32'h0008_1234, '1, "CFR_CFG window clamped after byte 2");
+    reg_write(REG_CFR_CFG, 32'hABC0_1234, 4'b0100);
+    reg_check(REG_CFR_CFG, 32'h0001_1234, '1, "CFR_CFG window clamped to 1");
+    reg_write(REG_CFR_CFG, 32'hFFFF_FFFF, 4'b1000);
+    reg_write(REG_CFR_CFG, 32'hFFFF_FFFF, 4'b0000);
+    reg_check(REG_CFR_CFG, 32'h0001_1234, '1, "CFR_CFG after unused byte and no strobes");
+    cover_hit("byte strobes");
+
+    // CTRL fields, with ADAPT_EN only in a short window
+    reg_write(REG_LIM_CFG, 32'h0000_7FFF);
+    for (int round = 0; round < 6; round++) begin
+      value = {28'h0, 4'(test_rng.below(16))};
+      reg_write(REG_CTRL, value);
+      reg_check(REG_CTRL, value, '1, "CTRL");
+    end
+    reg_write(REG_CTRL, 32'h0000_0021);
+    reg_check(REG_CTRL, 32'h0000_0021, '1, "CTRL.ADAPT_CONT");
+    adapt_window_start();
+    reg_check(REG_CTRL, 32'h0000_0031, '1, "CTRL.ADAPT_EN");
+    adapt_window_end();
+    reg_write(REG_CTRL, 32'h0000_0001);
+
+    // shadow carrier registers
+    for (int c = 0; c < num_carriers; c++) begin
+      data = bus_rng.word();
+      reg_write(carrier_addr(c, CAR_SH_FREQ), data);
+      reg_check(carrier_addr(c, CAR_SH_FREQ), data, '1, "SH_FREQ");
+      reg_write(carrier_addr(c, CAR_SH_CFG), 32'hFFFF_FFFF);
+      reg_check(carrier_addr(c, CAR_SH_CFG), SH_CFG_MASK, '1, "SH_CFG");
+      reg_write(carrier_addr(c, CAR_SH_CFG), 32'h0000_0020, 4'b0001);
+      reg_check(carrier_addr(c, CAR_SH_CFG), 32'h0000_0020, '1, "SH_CFG with strobe");
+      reg_write(carrier_addr(c, CAR_SH_BUDGET), 32'hFFFF_1234, 4'b1101);
+      reg_check(carrier_addr(c, CAR_SH_BUDGET), 32'h0000_0034, '1, "SH_BUDGET with strobes");
+      reg_check(carrier_addr(c, CAR_ACT_CFG), 32'h0, '1, "ACT_CFG before commit");
+    end
+
+    // capture address register
+    reg_write(REG_CAP_ADDR, 32'hFFFD_0123);
+    reg_check(REG_CAP_ADDR, 32'h0001_0123, '1, "CAP_ADDR");
+
+    // counters clear on any write
+    source.set_gaps(100, 4);
+    run_slots(600);
+    source.set_gaps(0, 1);
+    run_slots(COUNT_SETTLE + 100);
+    check_counter(CNT_UNDERFLOW, monitor.underflows(0, segment_edge + 1), "UNDERFLOW");
+    reg_write(counter_addr(CNT_UNDERFLOW), 32'h0000_0000);
+    check_counter(CNT_UNDERFLOW, 0, "UNDERFLOW after a write of zero");
+    cover_hit("counter cleared");
+
+    // STATUS and irq
+    reg_write(REG_IRQ_EN, 32'h1 << ST_UNDERFLOW);
+    run_slots(8);
+    if (sys.irq !== 1'b1) tb_error("irq low with STATUS.UNDERFLOW and its enable set");
+    reg_write(REG_STATUS, 32'h0);
+    reg_check(REG_STATUS, 32'h1 << ST_UNDERFLOW, 32'h1 << ST_UNDERFLOW, "STATUS after writing 0");
+    reg_write(REG_STATUS, 32'h1 << ST_UNDERFLOW);
+    reg_check(REG_STATUS, 32'h0, '1, "STATUS after write-one-to-clear");
+    run_slots(8);
+    if (sys.irq !== 1'b0) tb_error("irq high after STATUS was cleared");
+    reg_write(REG_IRQ_EN, 32'h0);
+    cover_hit("irq raised and cleared");
+
+    // unmapped addresses
+    unmapped = '{12'h034, 12'h038, 12'h03C, 12'h060, 12'h07C, 12'h0B8, 12'h0FC, 12'h3FC, 12'h5FC,
+                 12'h7FC, 12'h808, 12'h80C, 12'hA00, 12'hFFC};
+    unmapped.push_back(carrier_addr(num_carriers, CAR_SH_FREQ));
+    unmapped.push_back(coef_addr(0, dpd_order + 1, 0));
+    unmapped.push_back(coef_addr(1, 1, COEF_STRIDE - 1));
+    if (dpd_memory < COEF_STRIDE) unmapped.push_back(coef_addr(1, dpd_order, dpd_memory));
+    foreach (unmapped[index]) begin
+      reg_read_refused(unmapped[index], "unmapped");
+      reg_write_refused(unmapped[index], 32'hFFFF_FFFF, 4'hF, "unmapped");
+    end
+
+    // commands refused as a whole, and a command with no strobes
+    reg_write_refused(REG_CMD, (32'h1 << CMD_COMMIT) | (32'h1 << CMD_SWAP), 4'hF,
+                      "COMMIT with a refused SWAP");
+    check_state("after a refused command pair");
+    reg_write(REG_CMD, 32'h1 << CMD_COMMIT, 4'b0010);
+    check_state("after CMD.COMMIT without its strobe");
+
+    // STATUS and counter clears that meet an event in the same cycle
+    source.paused = 1'b1;
+    run_slots(400);
+    reg_write(REG_STATUS, 32'h1 << ST_UNDERFLOW);
+    reg_check(REG_STATUS, 32'h1 << ST_UNDERFLOW, 32'h1 << ST_UNDERFLOW,
+              "STATUS.UNDERFLOW cleared while set every cycle");
+    source.paused = 1'b0;
+    run_until(21000);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // commit: two-phase carrier commit, refusals while pending, disable all
+  // --------------------------------------------------------------------------
+  task test_commit();
+    vl_carrier first;
+    vl_carrier second;
+    int        frame_start;
+    first = new(-30.0, 2, 1'b0, 1966);
+    second = new(25.0, 3, 1'b1, 3932);
+    modulator.add(first);
+    modulator.add(second);
+    load_stream(40000, 0.15);
+    start_test(33000);
+
+    configure_cfr(10, 7000, 3, 1'b1);
+    write_carrier(0, first, 1'b1);
+    if (num_carriers > 1) write_carrier(1, second, 1'b1);
+    for (int c = 0; c < num_carriers; c++) begin
+      reg_check(carrier_addr(c, CAR_SH_FREQ), sh_freq[c], '1, "SH_FREQ");
+      reg_check(carrier_addr(c, CAR_SH_BUDGET), sh_budget[c], '1, "SH_BUDGET");
+      reg_check(carrier_addr(c, CAR_ACT_FREQ), '0, '1, "ACT_FREQ before commit");
+      reg_check(carrier_addr(c, CAR_WEIGHT), '0, '1, "WEIGHT before commit");
+    end
+    commit(frame_start, 1'b1);
+    run_slots(6000);
+
+    // retune the second carrier, the first keeps its settings
+    second.mhz = 35.0;
+    if (num_carriers > 1) write_carrier(1, second, 1'b1);
+    commit(frame_start, 1'b1);
+    run_slots(5000);
+
+    // every carrier disabled, so the new bank is invalid and CFR passes through
+    for (int c = 0; c < num_carriers; c++) reg_write(carrier_addr(c, CAR_SH_CFG), 32'h0);
+    commit(frame_start);
+    monitor.exact_open(frame_start + 128);
+    run_slots(6000);
+
+    reg_write_refused(REG_CMD, (32'h1 << CMD_COMMIT) | (32'h1 << CMD_SWAP), 4'hF,
+                      "COMMIT with a refused SWAP");
+    check_state("after a refused command pair");
+    reg_write(REG_CMD, 32'h1 << CMD_COMMIT, 4'b0010);
+    check_state("after CMD.COMMIT without its strobe");
+    run_until(33000);
+    min_exact_outputs = 4000;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // reset_mid: resets in mid-commit, mid-traffic and mid-transfer
+  // --------------------------------------------------------------------------
+  task test_reset_mid();
+    vl_carrier carrier;
+    int        frame_start;
+    carrier = new(-15.0, 2, 1'b1, 3000);
+    modulator.add(carrier);
+    carrier = new(22.0, 1, 1'b0, 0);
+    modulator.add(carrier);
+    load_stream(30000, 0.15);
+    source.set_gaps(20, 3);
+    start_test(18000);
+
+    // reset while a commit is pending
+    configure_cfr(10, 6000, 4, 1'b1);
+    write_carrier(0, modulator.carriers[0], 1'b1);
+    reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
+    run_slots(150);
+    reg_check(REG_STATE, 32'h1 << STATE_COMMIT_PEND, 32'h1 << STATE_COMMIT_PEND, "COMMIT_PEND");
+    source.set_gaps(0, 1);
+    assert_reset();
+    commit_pending = 1'b0;
+    cover_hit("reset while a commit is pending");
+    release_with_first_access(4, 1'b0, REG_ID, 32'h0, ID_VALUE);
+    check_reset_values();
+    source.set_gaps(20, 3);
+    run_until(4000);
+
+    // reset in mid-traffic with CFR active, and inside an APB transfer
+    configure_cfr(10, 6000, 4, 1'b1);
+    write_carrier(0, modulator.carriers[0], 1'b1);
+    commit(frame_start);
+    run_slots(4000);
+    master.skip_idle = 1'b1;
+    fork
+      reg_write(REG_CFR_CFG, 32'h0003_2000);
+    join_none
+    assert_reset();
+    cover_hit("reset inside an APB transfer");
+    release_with_first_access(2, 1'b1, REG_CTRL, 32'h0000_0003, 32'h0);
+    reg_check(REG_CTRL, 32'h0000_0003, '1, "CTRL written in the first cycle after reset");
+    check_state("after reset in traffic");
+    check_cfr_in_force("after reset in traffic");
+    reg_check(carrier_addr(0, CAR_ACT_CFG), 32'h0, '1, "ACT_CFG after reset");
+    reg_check(carrier_addr(0, CAR_SH_CFG), 32'h0, '1, "SH_CFG after reset");
+    run_until(5000);
+
+    // short reset pulse in mid-traffic
+    reset_pulse(1);
+    cover_hit("one-cycle reset in traffic");
+    run_until(5000);
+    min_exact_outputs = 10000;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // random_init: random flip-flop state before the first reset
+  // --------------------------------------------------------------------------
+  task test_random_init();
+    vl_carrier carrier;
+    int        frame_start;
+    carrier = new(12.0, 1, 1'b1, 4000);
+    modulator.add(carrier);
+    carrier = new(-28.0, 2, 1'b0, 0);
+    modulator.add(carrier);
+    load_stream(34000, 0.15);
+    start_test(29000);
+
+    check_reset_values();
+    check_state("after reset from a random state");
+    source.set_gaps(30, 4);
+    run_until(16000);
+
+    configure_cfr(10, 7000, 4, 1'b1);
+    write_carrier(0, modulator.carriers[0], 1'b1);
+    commit(frame_start);
+    install_random_set();
+    run_until(29000);
+    min_exact_outputs = 14000;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // params: short CFR and coefficient run on a non-default build
+  // --------------------------------------------------------------------------
+  task test_params();
+    vl_carrier carrier;
+    int        frame_start;
+    carrier = new(-10.0, 1, 1'b0, 3277);
+    modulator.add(carrier);
+    load_stream(24000, 0.18);
+    source.set_gaps(10, 2);
+    start_test(19000);
+
+    reg_check(REG_BUILD, build_value(num_carriers, dpd_order, dpd_memory, cap_depth), '1, "BUILD");
+    check_bank(0);
+    check_bank(1);
+    reg_read_refused(coef_addr(0, dpd_order + 1, 0), "unmapped order");
+    if (dpd_memory < COEF_STRIDE) reg_read_refused(coef_addr(1, 1, dpd_memory), "unmapped tap");
+    if (num_carriers < MAX_CARRIERS)
+      reg_read_refused(carrier_addr(num_carriers, CAR_SH_CFG), "unmapped carrier");
+
+    configure_cfr(10, 8000, 3, 1'b1);
+    write_carrier(0, carrier, 1'b1);
+    commit(frame_start);
+    run_slots(7000);
+    install_random_set();
+    run_until(19000);
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+  task run_test();
+    case (test_name)
+      "passthrough": test_passthrough();
+      "cfr1":        test_cfr1();
+      "cfr8":        test_cfr8();
+      "cluster":     test_cluster();
+      "coef":        test_coef();
+      "limiter":     test_limiter();
+      "bypass":      test_bypass();
+      "underflow":   test_underflow();
+      "regs":        test_regs();
+      "commit":      test_commit();
+      "reset_mid":   test_reset_mid();
+      "random_init": test_random_init();
+      "params":      test_params();
+      default:       end_test({"unknown test ", test_name});
+    endcase
+  endtask
+
+  task run();
+    fork
+      source.run();
+    join_none
+    run_test();
+    finish_test();
+  endtask
+endclass
