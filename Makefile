@@ -1,0 +1,73 @@
+# ============================================================================
+# Makefile : lint, elaboration and test targets
+# ============================================================================
+
+PYTHON  ?= python3
+BUILD   ?= build
+JOBS    ?= $(shell nproc)
+TOP     := vl_top
+RTL_F   := rtl/vl_top.f
+TB_F    := dv/tb.f
+TESTS   := dv/cases/tests.txt
+
+include tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-header \
+        test-sim test-verilator mutants tables clean
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/vl_lint.vlt -f $(RTL_F)
+
+lint-slang:
+	slang --top $(TOP) -Wextra -Werror -f $(RTL_F)
+
+# ----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# ----------------------------------------------------------------------------
+elab:
+	$(ELAB_CMD) $(RTL_F)
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test: test-model test-header test-sim test-verilator
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model/test_model.py
+
+test-header:
+	$(PYTHON) dv/check_header.py
+
+test-sim:
+	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/sim -j $(JOBS) \
+	    --sim '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+	    --sim-define '$(SIM_DEFINE)'
+
+test-verilator:
+	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/verilator -j $(JOBS) \
+	    --verilator
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults, each run on a copy of the tree
+# ----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) scripts/mutants.py run --out $(BUILD)/mutants -- \
+	    $(PYTHON) dv/run_tests.py --list $(TESTS) -j 1 \
+	    --sim '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+	    --sim-define '$(SIM_DEFINE)'
+
+# ----------------------------------------------------------------------------
+# Constant tables
+# ----------------------------------------------------------------------------
+tables:
+	$(PYTHON) scripts/gen_tables.py
+
+clean:
+	rm -rf $(BUILD)
