@@ -1,0 +1,210 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draw, apply and run one-line RTL faults
+# ============================================================================
+"""Draw one-line faults into the mutant table, or run the table.
+
+draw: picks lines of the named units with shuf (fixed random source), half in
+control logic and half in datapath logic, and one fault per line from a fixed
+list of operators. Rows are only ever appended.
+
+run: applies each row to a copy of the tree and runs the row's test there. A
+row is killed when that test fails, including by the testbench's cycle
+watchdog. A build error is reported as such and never counts as a kill.
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants.tsv"
+HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy "
+          "of the tree, never to the product.\n"
+          "# id\tfile\tline\tkind\ttest\told\tnew\n")
+
+# ----------------------------------------------------------------------------
+# Fault operators, tried in this order on a drawn line
+# ----------------------------------------------------------------------------
+OPERATORS = [
+    ("==", "!="), ("!=", "=="), ("<=", "<"), (">=", ">"), (" < ", " <= "),
+    (" > ", " >= "), ("&&", "||"), ("||", "&&"), (" & ", " | "),
+    (" | ", " & "), (" + ", " - "), (" - ", " + "), (">>>", ">>"),
+    ("<<", ">>"), ("1'b1", "1'b0"), ("1'b0", "1'b1"), ("~", ""),
+    ("!", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|start|busy|state|pending|enable|en|req|done|ok|tag|"
+    r"bank|count|counter|cnt|ready|clr|apply|sel|hold|flag|run|active)\b|"
+    r"_(valid|start|busy|state|pending|en|req|done|ok|tag|bank|cnt|ready|"
+    r"clr|apply|sel|hold|run|active)\b")
+
+SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|"
+                  r"module|endmodule|`|end\b|begin\b|else\s*$|\)|\(|.*:\s*$)")
+
+# Reset branches and clears to zero: a fault there mostly shows only in the
+# cycles after reset, so these lines are not drawn.
+RESET = re.compile(r"^\s*(if \(!rst_n\)|[\w\[\]:+ ]+<=\s*(\{[^;]*\{1'b0\}\}|"
+                   r"\d*'[bdh]0+|0)\s*;)")
+
+
+def candidate_lines(path):
+    lines = open(path).read().split("\n")
+    out = []
+    for number, text in enumerate(lines, 1):
+        if not text.strip() or SKIP.match(text) or RESET.match(text):
+            continue
+        if mutate(text) is None:
+            continue
+        kind = "control" if CONTROL_WORDS.search(text) else "data"
+        out.append((number, kind, text))
+    return out
+
+
+def depth_at(code, position):
+    depth = 0
+    for character in code[:position]:
+        if character in "([{":
+            depth += 1
+        elif character in ")]}":
+            depth -= 1
+    return depth
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for old, new in OPERATORS:
+        position = code.find(old)
+        # a nonblocking assignment is no comparison
+        while old == "<=" and position >= 0 and depth_at(code, position) == 0:
+            position = code.find(old, position + 2)
+        while old == "!" and position >= 0 and code[position:position + 2] == "!=":
+            position = code.find(old, position + 1)
+        if position < 0:
+            continue
+        return text[:position] + new + text[position + len(old):]
+    return None
+
+
+def shuf_pick(items, count, seed):
+    if count <= 0 or not items:
+        return []
+    numbered = "\n".join(str(index) for index in range(len(items))) + "\n"
+    source = f"/tmp/vl_mutant_seed_{seed}"
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input=numbered, capture_output=True, text=True, check=True)
+    os.remove(source)
+    return [items[int(line)] for line in result.stdout.split()]
+
+
+def read_table():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    for line in open(TABLE):
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.rstrip("\n").split("\t")
+        rows.append(dict(zip(["id", "file", "line", "kind", "test", "old", "new"], fields)))
+    return rows
+
+
+def draw(arguments):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = len(rows) + 1
+    added = []
+    for spec in arguments.unit:
+        path, count, test = spec.split(":")
+        count = int(count)
+        lines = [line for line in candidate_lines(path) if (path, str(line[0])) not in taken]
+        control = [line for line in lines if line[1] == "control"]
+        data = [line for line in lines if line[1] == "data"]
+        picked = shuf_pick(control, (count + 1) // 2, arguments.seed)
+        picked += shuf_pick(data, count // 2, arguments.seed + 1)
+        for number, kind, text in picked:
+            added.append((f"M{next_id:02d}", path, str(number), kind, test,
+                          text.strip(), mutate(text).strip()))
+            next_id += 1
+    new_file = not os.path.exists(TABLE)
+    with open(TABLE, "a") as handle:
+        if new_file:
+            handle.write(HEADER)
+        for row in added:
+            handle.write("\t".join(row) + "\n")
+    print(f"{len(added)} rows added to {TABLE}")
+
+
+def apply_row(row, root):
+    path = os.path.join(root, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+    return True
+
+
+def run(arguments):
+    rows = read_table()
+    if arguments.only:
+        rows = [row for row in rows if row["id"] in arguments.only]
+    if not rows:
+        print("no mutant rows to run")
+        return 2
+    killed = survived = broken = 0
+    for row in rows:
+        root = os.path.join(arguments.out, row["id"])
+        shutil.rmtree(root, ignore_errors=True)
+        os.makedirs(root)
+        for item in ("rtl", "dv", "scripts"):
+            shutil.copytree(item, os.path.join(root, item))
+        if not apply_row(row, root):
+            print(f"{row['id']} GONE line no longer holds the old text")
+            broken += 1
+            continue
+        command = arguments.runner + ["--only", row["test"], "--out", os.path.join(root, "run")]
+        result = subprocess.run(command, cwd=root, capture_output=True, text=True)
+        log = result.stdout + result.stderr
+        open(os.path.join(root, "run.log"), "w").write(log)
+        if "BUILD-ERROR" in log:
+            print(f"{row['id']} BUILD-ERROR {row['file']}:{row['line']}")
+            broken += 1
+        elif result.returncode != 0:
+            print(f"{row['id']} killed by {row['test']}")
+            killed += 1
+        else:
+            print(f"{row['id']} SURVIVED {row['file']}:{row['line']} {row['new']}")
+            survived += 1
+    print(f"mutants: {killed} passed, {survived + broken} failed")
+    return 0 if survived + broken == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--seed", type=int, default=2026)
+    draw_parser.add_argument("--unit", action="append", required=True,
+                             help="FILE:COUNT:TEST")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--out", required=True)
+    run_parser.add_argument("--only", nargs="*")
+    run_parser.add_argument("runner", nargs=argparse.REMAINDER)
+    arguments = parser.parse_args()
+    if arguments.command == "draw":
+        draw(arguments)
+        return 0
+    arguments.runner = [item for item in arguments.runner if item != "--"]
+    return run(arguments)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
