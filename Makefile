@@ -13,7 +13,7 @@ TESTS   := dv/cases/tests.txt
 include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-header \
-        test-sim test-verilator mutants tables clean
+        test-sim test-verilator mutants mutants-prove tables clean
 
 all: lint test elab
 
@@ -71,3 +71,6 @@ tables:
 
 clean:
 	rm -rf $(BUILD)
+
+mutants-prove:
+	$(PYTHON) scripts/mutants.py prove --out $(BUILD)/mutants-prove --jobs $(JOBS)

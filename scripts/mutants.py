@@ -10,7 +10,10 @@ list of operators. Rows are only ever appended.
 
 run: applies each row to a copy of the tree and runs the row's test there. A
 row is killed when that test fails, including by the testbench's cycle
-watchdog. A build error is reported as such and never counts as a kill.
+watchdog. A build error is reported as such and never counts as a kill. Rows
+listed in the disposition file as equivalent or waived are not run.
+
+prove: proves each row marked equivalent against its original unit with eqy.
 """
 
 import argparse
@@ -21,6 +24,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants.tsv"
+DISPOSITIONS = "dv/mutants_disposition.tsv"
 HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy "
           "of the tree, never to the product.\n"
           "# id\tfile\tline\tkind\ttest\told\tnew\n")
@@ -114,6 +118,18 @@ def read_table():
     return rows
 
 
+def read_dispositions():
+    result = {}
+    if not os.path.exists(DISPOSITIONS):
+        return result
+    for line in open(DISPOSITIONS):
+        if line.startswith("#") or not line.strip():
+            continue
+        identifier, kind, reason = line.rstrip("\n").split("\t")
+        result[identifier] = (kind, reason)
+    return result
+
+
 def draw(arguments):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
@@ -159,8 +175,14 @@ def run(arguments):
     if not rows:
         print("no mutant rows to run")
         return 2
-    killed = survived = broken = 0
+    dispositions = read_dispositions()
+    killed = survived = broken = skipped = 0
     for row in rows:
+        if row["id"] in dispositions:
+            kind, reason = dispositions[row["id"]]
+            print(f"{row['id']} {kind.upper()} not run: {reason}")
+            skipped += 1
+            continue
         root = os.path.join(arguments.out, row["id"])
         shutil.rmtree(root, ignore_errors=True)
         os.makedirs(root)
@@ -183,8 +205,50 @@ def run(arguments):
         else:
             print(f"{row['id']} SURVIVED {row['file']}:{row['line']} {row['new']}")
             survived += 1
-    print(f"mutants: {killed} passed, {survived + broken} failed")
+    print(f"mutants: {killed} passed, {survived + broken} failed, {skipped} skipped")
     return 0 if survived + broken == 0 else 1
+
+
+def prove(arguments):
+    """Prove each row marked equivalent with eqy, the original unit as gold."""
+    rows = {row["id"]: row for row in read_table()}
+    dispositions = read_dispositions()
+    proved = failed = 0
+    for identifier, (kind, _) in sorted(dispositions.items()):
+        if kind != "equivalent":
+            continue
+        row = rows[identifier]
+        root = os.path.abspath(os.path.join(arguments.out, identifier))
+        shutil.rmtree(root, ignore_errors=True)
+        os.makedirs(root)
+        module = os.path.splitext(os.path.basename(row["file"]))[0]
+        shutil.copy(row["file"], os.path.join(root, "gold.v"))
+        os.makedirs(os.path.join(root, "rtl", "units"))
+        shutil.copy(row["file"], os.path.join(root, row["file"]))
+        if not apply_row(row, root):
+            print(f"{identifier} GONE line no longer holds the old text")
+            failed += 1
+            continue
+        shutil.move(os.path.join(root, row["file"]), os.path.join(root, "gate.v"))
+        include = os.path.abspath("rtl/include")
+        # an out-of-range select is a fault to compare, not a reason to stop
+        sections = []
+        for side in ("gold", "gate"):
+            sections.append(f"[{side}]\nread_slang -Wno-error=range-oob -Wno-error=index-oob -I {include} {side}.v --top {module}\n"
+                            f"prep -top {module}\n")
+        sections.append("[strategy simple]\nuse sat\ndepth 5\n")
+        open(os.path.join(root, "job.eqy"), "w").write("\n".join(sections))
+        result = subprocess.run(["eqy", "-j", str(arguments.jobs), "-f", "job.eqy"],
+                                cwd=root, capture_output=True, text=True)
+        open(os.path.join(root, "eqy.log"), "w").write(result.stdout + result.stderr)
+        if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+            print(f"{identifier} proved equivalent")
+            proved += 1
+        else:
+            print(f"{identifier} NOT PROVED, see {root}/eqy.log")
+            failed += 1
+    print(f"mutant proofs: {proved} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 def main():
@@ -198,10 +262,15 @@ def main():
     run_parser.add_argument("--out", required=True)
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("runner", nargs=argparse.REMAINDER)
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("--out", required=True)
+    prove_parser.add_argument("--jobs", type=int, default=4)
     arguments = parser.parse_args()
     if arguments.command == "draw":
         draw(arguments)
         return 0
+    if arguments.command == "prove":
+        return prove(arguments)
     arguments.runner = [item for item in arguments.runner if item != "--"]
     return run(arguments)
 

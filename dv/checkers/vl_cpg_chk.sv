@@ -5,12 +5,20 @@ module vl_cpg_chk (
     clk,
     rst_n,
     x_valid,
+    x_i,
+    x_q,
+    r_in_i,
+    r_in_q,
     pk_start,
     pk_gen,
     pk_bank,
     fsc_pulse_wr_en,
     fsc_pulse_wr_bank,
     cpg_y_valid,
+    cpg_y_i,
+    cpg_y_q,
+    cpg_r_i,
+    cpg_r_q,
     cpg_bank_busy,
     cpg_gen_start,
     cpg_gen_run,
@@ -23,12 +31,20 @@ module vl_cpg_chk (
   input logic clk;
   input logic rst_n;
   input logic x_valid;
+  input logic [VL_SAMPLE_W-1:0] x_i;
+  input logic [VL_SAMPLE_W-1:0] x_q;
+  input logic [VL_REMOVED_W-1:0] r_in_i;
+  input logic [VL_REMOVED_W-1:0] r_in_q;
   input logic pk_start;
   input logic [VL_GEN_W-1:0] pk_gen;
   input logic pk_bank;
   input logic fsc_pulse_wr_en;
   input logic fsc_pulse_wr_bank;
   input logic cpg_y_valid;
+  input logic [VL_SAMPLE_W-1:0] cpg_y_i;
+  input logic [VL_SAMPLE_W-1:0] cpg_y_q;
+  input logic [VL_REMOVED_W-1:0] cpg_r_i;
+  input logic [VL_REMOVED_W-1:0] cpg_r_q;
   input logic [1:0] cpg_bank_busy;
   input logic [VL_NUM_GEN-1:0] cpg_gen_start;
   input logic [VL_NUM_GEN-1:0] cpg_gen_run;
@@ -48,6 +64,39 @@ module vl_cpg_chk (
       chk_valid_pipe <= {chk_valid_pipe[VL_PASS_LAT-2:0], x_valid};
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Removed signal
+  // ---------------------------------------------------------------------------
+  logic signed [VL_REMOVED_W-1:0] chk_x_i_pipe[VL_PASS_LAT];
+  logic signed [VL_REMOVED_W-1:0] chk_x_q_pipe[VL_PASS_LAT];
+  logic signed [VL_REMOVED_W-1:0] chk_r_i_pipe[VL_PASS_LAT];
+  logic signed [VL_REMOVED_W-1:0] chk_r_q_pipe[VL_PASS_LAT];
+  logic signed [VL_REMOVED_W-1:0] chk_r_i_expect;
+  logic signed [VL_REMOVED_W-1:0] chk_r_q_expect;
+
+  always_ff @(posedge clk) begin
+    chk_x_i_pipe[0] <= VL_REMOVED_W'($signed(x_i));
+    chk_x_q_pipe[0] <= VL_REMOVED_W'($signed(x_q));
+    chk_r_i_pipe[0] <= r_in_i;
+    chk_r_q_pipe[0] <= r_in_q;
+    for (int stage = 1; stage < VL_PASS_LAT; stage++) begin
+      chk_x_i_pipe[stage] <= chk_x_i_pipe[stage-1];
+      chk_x_q_pipe[stage] <= chk_x_q_pipe[stage-1];
+      chk_r_i_pipe[stage] <= chk_r_i_pipe[stage-1];
+      chk_r_q_pipe[stage] <= chk_r_q_pipe[stage-1];
+    end
+  end
+
+  assign chk_r_i_expect = chk_r_i_pipe[VL_PASS_LAT-1] + chk_x_i_pipe[VL_PASS_LAT-1]
+                          - VL_REMOVED_W'($signed(cpg_y_i));
+  assign chk_r_q_expect = chk_r_q_pipe[VL_PASS_LAT-1] + chk_x_q_pipe[VL_PASS_LAT-1]
+                          - VL_REMOVED_W'($signed(cpg_y_q));
+
+  a_removed_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_valid_pipe[VL_PASS_LAT-1] |-> cpg_r_i == chk_r_i_expect && cpg_r_q == chk_r_q_expect)
+  else $error("removed signal differs from r_in + x - y of the same slot");
 
   // ---------------------------------------------------------------------------
   // Slot timing
