@@ -1,6 +1,6 @@
-=====================================
+======================================
 Villarrica-DPD interface specification
-=====================================
+======================================
 
 1. Design
 =========
@@ -39,32 +39,32 @@ Parameter          Default    Range              Meaning
 The ports are listed below. All inputs are sampled and all outputs change on
 the rising edge of ``clk``. Every output is driven from a flip-flop.
 
-================  ====  =====  =====================================================
-Port              Dir   Width  Description
-================  ====  =====  =====================================================
-``clk``           in    1      clock, 480 MHz, one sample per cycle
-``rst_n``         in    1      asynchronous reset, active low
-``s_axis_tvalid`` in    1      input sample valid
-``s_axis_tready`` out   1      input ready
-``s_axis_tdata``  in    32     I in [15:0], Q in [31:16], two's complement Q1.15
-``dac_valid``     out   1      DAC sample valid
-``dac_i``         out   16     DAC I, two's complement Q1.15
-``dac_q``         out   16     DAC Q, two's complement Q1.15
-``adc_valid``     in    1      feedback sample valid
-``adc_i``         in    14     feedback I, two's complement
-``adc_q``         in    14     feedback Q, two's complement
-``psel``          in    1      APB select
-``penable``       in    1      APB enable
-``pwrite``        in    1      APB write
-``paddr``         in    12     APB byte address, bits [1:0] ignored
-``pwdata``        in    32     APB write data
-``pstrb``         in    4      APB byte strobes
-``pprot``         in    3      APB protection, ignored
-``pready``        out   1      APB ready
-``prdata``        out   32     APB read data
-``pslverr``       out   1      APB error response
-``irq``           out   1      interrupt, level, active high
-================  ====  =====  =====================================================
+===================  ====  =====  =====================================================
+Port                 Dir   Width  Description
+===================  ====  =====  =====================================================
+``clk``              in    1      clock, 480 MHz, one sample per cycle
+``rst_n``            in    1      asynchronous reset, active low
+``s_axis_tvalid``    in    1      input sample valid
+``s_axis_tready``    out   1      input ready
+``s_axis_tdata``     in    32     I in [15:0], Q in [31:16], two's complement Q1.15
+``dac_valid``        out   1      DAC sample valid
+``dac_i``            out   16     DAC I, two's complement Q1.15
+``dac_q``            out   16     DAC Q, two's complement Q1.15
+``adc_valid``        in    1      feedback sample valid
+``adc_i``            in    14     feedback I, two's complement
+``adc_q``            in    14     feedback Q, two's complement
+``psel``             in    1      APB select
+``penable``          in    1      APB enable
+``pwrite``           in    1      APB write
+``paddr``            in    12     APB byte address, bits [1:0] ignored
+``pwdata``           in    32     APB write data
+``pstrb``            in    4      APB byte strobes
+``pprot``            in    3      APB protection, ignored
+``pready``           out   1      APB ready
+``prdata``           out   32     APB read data
+``pslverr``          out   1      APB error response
+``irq``              out   1      interrupt, level, active high
+===================  ====  =====  =====================================================
 
 2.1 Reset
 ---------
@@ -368,26 +368,179 @@ candidate the engine wrote or half wrote. An accepted swap sets
 7. Adaptation
 =============
 
-The adaptation loop (capture, alignment, Newton step, evaluation pair, accept
-or rollback, freeze) follows the architecture's section 8. The rules below
-settle cases that the architecture leaves open.
+The adaptation loop adapts the actuator coefficients by direct learning. A
+capture records the actuator input ``u`` and the observation feedback, aligns
+the feedback to ``u`` and normalizes its gain. The Newton engine builds the
+Gram matrix and gradient of the basis over the capture, solves a damped and
+regularized Newton step in floating point and writes the candidate set into a
+free coefficient bank. An evaluation pair then judges the candidate against
+the committed set, and the sequencer accepts or rolls it back.
 
-* A rejected reference capture releases the hold on the CFR threshold and
-  pulse bank. The hold is taken again when the next reference capture starts.
-  Fair-share control therefore keeps working while the feedback is lost.
-* Feedback recording starts 40 samples before the programmed offset and
-  records ``CAP_DEPTH + 80`` samples, so every lag of the 64-lag search and
-  both Farrow margins give a full set of valid pairs.
-* After the Farrow pass, the residual delay is estimated by a least-squares
-  fit of the aligned feedback to ``u`` and its first difference over the
-  whole capture, and removed before error power and gradient are formed.
-* Before a candidate is judged, the input powers ``P_ref`` and ``P_trial``
-  of the evaluation pair are compared. When they differ by more than
-  ``margin/4`` of ``P_ref``, the committed set is restored and the pair is
-  repeated, with no rollback counted.
-* A Gram diagonal entry below ``2^-20`` of the largest diagonal entry sets
-  that entry of ``D`` to zero. Its step is zero and the old coefficient is
-  kept. The double-precision reference applies the same rule.
+7.1 Capture
+-----------
+
+A capture starts at a frame start ``F`` chosen by the sequencer (section
+7.5). It records ``CAP_DEPTH + 8`` actuator input slots, ``u[k]`` for
+``k = 0 .. CAP_DEPTH+7``, the first being slot ``F`` as it enters the
+actuator. The slot ``u[k]`` reaches the DAC port 81 cycles after it enters the
+actuator. The raw feedback ``f[j]``, ``j = 0 .. CAP_DEPTH+87``, is recorded
+from the ADC sample taken ``81 + PLANT_DELAY - 40`` cycles after ``u[0]``
+entered the actuator, one sample per cycle. The nominal partner of ``u[n]`` is
+therefore ``f[n+40]``, and every lag of the search below and both interpolation
+margins find recorded samples.
+
+The processing range is ``n = 8 .. CAP_DEPTH+7`` (``CAP_DEPTH`` samples). The
+eight samples before it supply the memory taps of the basis.
+
+A capture is rejected with the lowest reason code that applies. The codes are
+listed below.
+
+====  ==========  ===========================================================
+Code  Name        Condition
+====  ==========  ===========================================================
+1     CLIP        more than ``CLIP_LIMIT`` raw samples with I or Q at the most
+                  positive or most negative 14-bit code
+2     GAP         ``adc_valid`` low for any recorded raw sample
+3     UFLOW       any recorded ``u`` slot invalid (underflow or disabled input)
+4     BYPASS      ``DPD_BYPASS`` set for any recorded ``u`` slot
+5     CORR        correlation peak at the edge of the lag range or weaker than
+                  ``CORR_MIN``
+6     GAIN        ``|G|`` outside ``GAIN_MIN/64 .. GAIN_MAX/64``
+====  ==========  ===========================================================
+
+7.2 Alignment and gain
+----------------------
+
+Alignment runs in these steps, each a pass over the capture memories.
+
+#. Coarse delay. For the 64 lags ``l = 0..63``,
+   ``c(l) = sum over n = 8..1031 of conj(u[n]) * f[n+8+l]``. The peak ``l*``
+   is the lag of largest ``|c(l)|`` (the lowest on a tie). The capture is
+   rejected (CORR) when ``l*`` is 0 or 63 or when
+   ``|c(l*)|^2 < (CORR_MIN/65536) * sum|u[n]|^2 * sum|f[n+8+l*]|^2`` over
+   the same ``n``. The correlation may drop low-order bits, keeping at least
+   24 significant bits of every sum.
+#. Fractional delay. With ``A``, ``B`` and ``C`` the magnitudes at
+   ``l*-1``, ``l*`` and ``l*+1``, ``delta = (A - C) / (2*(A - 2*B + C))``,
+   clamped to -0.5 .. 0.5. The delay is ``d = l* - 32 + delta``.
+#. Interpolation and gain. With ``i0 = floor(d)`` and ``mu = d - i0``, a
+   cubic Lagrange (Farrow) interpolator gives
+   ``y[n] = 4 * sum over k = -1..2 of h_k(mu) * f[n+40+i0+k]`` for every ``n``,
+   rounded and saturated to 16 bits, with
+   ``h_-1 = -mu(mu-1)(mu-2)/6``, ``h_0 = (mu+1)(mu-1)(mu-2)/2``,
+   ``h_1 = -(mu+1)mu(mu-2)/2``, ``h_2 = (mu+1)mu(mu-1)/6``. Over the
+   processing range ``Ag = sum conj(u[n])*y[n]`` and ``Bg = sum |u[n]|^2``
+   give the gain ``G = Ag/Bg`` and its inverse ``gi = 1/G``, stored in Q2.14
+   (rounded, saturated).
+#. Residual delay. With ``du[n] = (u[n+1] - u[n-1])/2`` and ``yg[n]`` the
+   normalized feedback of section 7.3,
+   ``tau = Re(sum conj(du[n]) * (yg[n] - u[n])) / sum |du[n]|^2``, clamped to
+   -0.5 .. 0.5. The delay becomes ``d - tau`` and step 3 is repeated once.
+   A single narrow carrier biases the correlation peak (up to half a sample),
+   and this step removes that bias.
+
+The final ``y`` stays in the aligned memory and ``gi`` in ``ADP_GINV``. A
+capture is rejected (GAIN) after the last pass when ``|G|`` is out of range.
+
+7.3 Error and powers
+--------------------
+
+The normalized feedback and the error of sample ``n`` are, per component and
+computed exactly,
+``yg_re = (y_re*gi_re - y_im*gi_im + 8192) >>> 14``,
+``yg_im = (y_re*gi_im + y_im*gi_re + 8192) >>> 14`` and
+``e = sat16(u - yg)``. Over the processing range, the error power is
+``E = sum |e[n]|^2`` and the input power ``P = sum |u[n]|^2``, both exact
+integers, reported as binary32 rounded to nearest.
+
+7.4 Newton step
+---------------
+
+The engine uses the basis of section 6.1 computed from the captured ``u``.
+Column ``p = (k-1)*M + m`` holds ``phi_p(n) = b_k(n-m)``. Over the
+processing range it forms the exact fixed-point Gram matrix
+``R[p][q] = sum conj(phi_p(n)) * phi_q(n)`` for ``p <= q`` and the gradient
+``g[p] = sum conj(phi_p(n)) * e[n]``.
+
+The solve works in binary32 arithmetic (sign, 8-bit exponent, 24-bit
+significand, round to nearest even, subnormal results and operands flushed to
+zero) on the equilibrated and regularized system.
+
+#. Equilibration. ``D[p] = 1/sqrt(R[p][p])``, except that ``D[p] = 0`` when
+   ``R[p][p]`` is below ``2^-20`` of the largest diagonal entry. Then
+   ``S = D*R*D + lambda*I`` and ``h = D*g``, with ``lambda`` the
+   ``ADP_LAMBDA`` value (Q0.24), raised to ``2^-9`` when it is smaller.
+#. Factorization ``S = L*Dg*L^H`` with ``L`` unit lower triangular and
+   ``Dg`` real diagonal. The solve fails when a pivot falls below
+   ``lambda/4`` or any result overflows.
+#. Forward and back substitution give ``z``.
+#. One refinement step: ``r = h - S*z`` is solved with the same factors and
+   added to ``z``.
+#. The step is ``delta[p] = D[p]*z[p]``, readable in the step window
+   (section 8.6).
+
+Reciprocals and reciprocal square roots are faithful (in error by less than
+one unit in the last place). The candidate is computed in binary32 as
+``a_new[p] = sat16(rne(a[p] + mu_eff * delta[p] * 2^F_k))``, where ``a`` is
+the committed set, ``F_k`` the fraction bits of the coefficient's order
+(section 6.2) and ``mu_eff = MU/32768 * 2^-h`` with ``h`` the number of
+rollbacks since the last acceptance (at most 8). It is written into a bank
+that holds neither the committed set nor a trial, which clears that bank's
+host-loaded flag. A failed solve writes nothing.
+
+7.5 Iteration, evaluation and rollback
+--------------------------------------
+
+While ``ADAPT_EN`` is set and ``DPD_BYPASS`` clear, the sequencer runs
+iterations. A capture starts at a frame start at least ``CAPTURE_INTERVAL``
+frames after the previous capture start. One iteration runs as follows.
+
+#. Gram capture with the committed set active, unless the evaluation capture
+   of the previous, accepted iteration is still in the capture memories.
+#. Newton step into the free bank (section 7.4).
+#. Reference capture with the committed set active. The CFR threshold and
+   pulse bank are held from the start of this capture to the end of the
+   evaluation capture.
+#. Trial swap at a sample boundary. The candidate bank becomes active and is
+   tagged as the trial.
+#. Evaluation capture at the next permitted frame start.
+#. Judgement. When ``|P_t - P_r| > (MARGIN/262144) * P_r`` the input power
+   changed too much between the two captures. The committed set is restored
+   and the pair is repeated from step 3, with no rollback counted. Otherwise
+   the trial is rolled back when
+   ``E_t * P_r > (1 + MARGIN/65536) * E_r * P_t`` (binary32 products) and
+   accepted otherwise.
+
+An accepted trial becomes the committed set, ``h`` returns to 0, and its
+evaluation capture supplies the next Newton step. A rollback restores the
+committed set at a sample boundary, increments ``h`` and counts ``ROLLBACK``.
+With ``ADAPT_CONT`` clear, the engine stops after one iteration and stays
+idle until ``ADAPT_EN`` is cleared and set again. With ``STEP_ONLY`` set, an
+iteration ends after step 2: the candidate stays in the free bank, no
+evaluation pair is run, and the capture memories still hold the capture the
+step was solved from, so the step can be checked against a reference.
+
+The engine state reads in ``STATE.ENGINE`` as 0 idle, 1 waiting for a
+capture slot, 2 capturing, 3 aligning, 4 building the Gram matrix, 5 solving,
+6 writing the candidate, 7 reference capture, 8 evaluation capture and 9
+judging.
+
+A rejected capture counts by reason and sets ``CAP_REJECT``. A rejected Gram
+or reference capture is retried at the next permitted frame start, and a
+rejected reference capture releases the CFR hold until that retry starts. A
+rejected evaluation capture fails the evaluation: the trial is rolled back
+and both reason codes are reported in ``ADP_STAT``. More than
+``REJECT_LIMIT`` consecutive rejections set ``REJ_LIMIT``.
+
+7.6 Mode changes
+----------------
+
+A carrier commit request, entering DPD bypass and clearing ``ADAPT_EN`` each
+abandon the iteration in progress and roll back an active trial. The engine
+reports idle only after that. After a carrier commit, adaptation resumes by
+itself ``FREEZE_FRAMES`` frames after the pulse bank swap, with a fresh Gram
+capture. Requests that meet in one cycle are ordered: freeze rollback, then
+accept or rollback, then trial swap, then host swap.
 
 8. Register map
 ===============
@@ -409,7 +562,8 @@ Addr     Name          Access  Reset         Fields
 0x004    BUILD         RO      build         [3:0] NUM_CARRIERS, [7:4] DPD_ORDER,
                                              [11:8] DPD_MEMORY, [15:12] log2 CAP_DEPTH
 0x008    CTRL          RW      0x00000001    [0] ENABLE, [1] CFR_EN, [2] DPD_BYPASS,
-                                             [3] LIM_EN, [4] ADAPT_EN, [5] ADAPT_CONT
+                                             [3] LIM_EN, [4] ADAPT_EN, [5] ADAPT_CONT,
+                                             [6] STEP_ONLY
 0x00C    CMD           WO      0             [0] COMMIT, [1] SWAP
 0x010    FRAME         RW      0x0000000F    [4:0] FRAME_LOG2, 10 to 20
 0x014    CFR_CFG       RW      0x00044000    [15:0] THRESH (Q1.15), [19:16] WINDOW, 1 to 8
@@ -436,9 +590,16 @@ Addr     Name          Access  Reset         Fields
                                              (Q2.6), [31:24] GAIN_MAX (Q2.6)
 0x054    ADP_STAT      RO      0             [3:0] last reject reason, [7:4] reason
                                              during a trial, [15:8] iterations since
-                                             the last acceptance
-0x058    ADP_EREF      RO      0             reference error power, binary32
-0x05C    ADP_ETRIAL    RO      0             trial error power, binary32
+                                             the last acceptance, [19:16] step
+                                             halvings ``h``
+0x058    ADP_EREF      RO      0             reference error power ``E_r``, binary32
+0x05C    ADP_ETRIAL    RO      0             trial error power ``E_t``, binary32
+0x060    ADP_GINV      RO      0             [15:0] ``gi`` real, [31:16] ``gi``
+                                             imaginary, Q2.14, of the last capture
+0x064    ADP_PREF      RO      0             reference input power ``P_r``, binary32
+0x068    ADP_PTRIAL    RO      0             trial input power ``P_t``, binary32
+0x06C    ADP_DELAY     RO      0             [15:0] delay ``d`` of the last capture,
+                                             signed Q8.8
 =======  ============  ======  ============  =========================================
 
 ``FRAME_LOG2`` and ``WINDOW`` are stored clamped to their ranges, so a read
@@ -512,11 +673,20 @@ allowed. Writes follow section 6.4.
 8.5 Capture window
 ------------------
 
-``CAP_ADDR`` (0x800, RW, reset 0) holds the sample index in [15:0] and the memory in
-[17:16] (0 actuator input ``u``, 1 raw feedback, 2 aligned feedback). A read
-of ``CAP_DATA`` (0x804, RO) returns the selected sample, I in [15:0] and Q
-in [31:16], and then increments the index. ``CAP_DATA`` reads return
-``pslverr`` while the engine is not idle.
+``CAP_ADDR`` (0x800, RW, reset 0) holds the sample index in [15:0] and the
+memory in [17:16] (0 actuator input ``u``, 1 raw feedback, 2 aligned
+feedback). A read of ``CAP_DATA`` (0x804, RO) returns the selected sample, I
+in [15:0] and Q in [31:16], and then increments the index. Raw feedback
+samples are sign-extended from 14 bits, and an index beyond the memory reads
+zero. ``CAP_DATA`` reads return ``pslverr`` while the engine is not idle.
+
+8.6 Step window
+---------------
+
+The solved step ``delta[p]`` of the last Newton step is at
+``0x900 + 8*p`` (real part) and ``0x904 + 8*p`` (imaginary part), binary32,
+for ``p = 0 .. K*M-1``. Reads return ``pslverr`` while the engine is not idle.
+Other addresses from 0x900 to 0x9FC are unmapped.
 
 9. Requests that meet
 =====================
@@ -531,10 +701,10 @@ STATUS write-one-to-clear and a hardware set       the bit stays set
 Counter clear and an increment                     the count is 1, overflow clear
 Counter increment at 0x7FFFFFFF                    count unchanged, overflow and CNT_OVF set
 Shadow write while COMMIT_PEND                     ``pslverr``, no change
-Shadow write completing at edge ``F-1`` of the    ``pslverr``, no change (COMMIT_PEND is
+Shadow write completing at edge ``F-1`` of the     ``pslverr``, no change (COMMIT_PEND is
 applying frame start ``F``                         still set in that cycle)
 CMD.COMMIT while COMMIT_PEND                       ``pslverr``, no change
-CFR_CFG or CTRL.CFR_EN write completing at edge   applied at the following frame start
+CFR_CFG or CTRL.CFR_EN write completing at edge    applied at the following frame start
 ``F-1`` or ``F`` of a frame start ``F``
 Coefficient write to the active or committed       ``pslverr``, no change
 bank, or with ADAPT_EN set
@@ -621,3 +791,27 @@ for its whole pulse.
 ``8*(k-1)+m``, data). ``vl_act`` returns ``act_coef_rd_data`` one cycle after
 ``reg_coef_rd_*``. ``vl_seq`` drives the active bank ``seq_coef_bank``, which
 ``vl_act`` samples at one pipeline stage for all products of a slot.
+
+11.5 Adaptation
+---------------
+
+``vl_seq`` raises ``seq_cap_start`` in the cycle in which ``u[0]`` of a
+capture is at the actuator input, which is 400 cycles after the frame start
+edge that sampled its slot. ``vl_cap`` records, aligns and measures the
+capture and ends it with ``cap_done`` or ``cap_reject`` and
+``cap_reason``, together with ``cap_ginv``, ``cap_energy``, ``cap_power``
+and ``cap_delay``. While ``vl_cap`` is idle, ``vl_nwt`` reads ``u`` and the
+aligned ``y`` of one index through ``nwt_cap_rd_*`` and gets both one cycle
+later on ``cap_u_rd_data`` and ``cap_y_rd_data``.
+
+``seq_nwt_start`` starts a Newton step that reads the committed bank
+``seq_coef_committed`` through the actuator's second read port
+(``nwt_coef_rd_*``, data one cycle later on ``act_nwt_rd_data``) and writes
+the candidate into ``seq_nwt_bank`` through ``nwt_coef_wr_*``. The top level
+merges the host and engine write ports, which are never active together.
+``nwt_done`` ends the step, with ``nwt_fail`` for a failed solve.
+
+Inside ``vl_nwt`` the solver ``vl_nwt_solve`` reads the exact Gram matrix and
+gradient from the accumulation memories through ``solve_r_rd_*`` and
+``solve_g_rd_*`` and returns each ``delta[p]`` on ``solve_step_wr_*``.
+
