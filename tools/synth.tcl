@@ -1,0 +1,71 @@
+# ============================================================================
+# synth.tcl : synthesis and timing of the default build
+# ============================================================================
+# gatesyn tools/synth.tcl OUT SDC FILELIST THREADS LIB...
+
+set out_dir   [lindex $argv 0]
+set sdc_file  [lindex $argv 1]
+set file_list [lindex $argv 2]
+set threads   [lindex $argv 3]
+set lib_files [lrange $argv 4 end]
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+set sources {}
+set includes {}
+set handle [open $file_list r]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line]} {
+    continue
+  }
+  if {[string match "+incdir+*" $line]} {
+    lappend includes [string range $line 8 end]
+  } else {
+    lappend sources $line
+  }
+}
+close $handle
+
+set_thread_count $threads
+set_design_rules -same_polarity
+
+# The RAM wrappers are not yet mapped to the platform macros, so memories
+# over the default limit are built from registers for this timing run.
+set_memory_limit 65536
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$lib_files
+set include_args {}
+foreach dir $includes {
+  lappend include_args -include $dir
+}
+read_rtl -top vl_top {*}$include_args {*}$sources
+read_sdc $sdc_file
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+synthesize -goal speed
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+report_results
+report_wns -max
+report_tns -max
+report_wns -min
+report_checks -path_count 20 -format end
+report_checks -path_count 3
+report_cell_usage
+write_netlist $out_dir/vl_top.v
+
+# ----------------------------------------------------------------------------
+# Verdict
+# ----------------------------------------------------------------------------
+set setup_slack [worst_slack -max]
+set summary [open $out_dir/summary.txt w]
+puts $summary "worst setup slack at the slow corner: $setup_slack ps"
+close $summary
+if {$setup_slack < 0} {
+  error "negative setup slack at the slow corner"
+}
