@@ -1,0 +1,10 @@
+# ============================================================================
+# libs.mk : ASAP7 slow-corner libraries for synthesis and timing
+# ============================================================================
+FLOW_HOME       ?= /opt/orfs/flow
+ASAP7_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS  = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
