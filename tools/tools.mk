@@ -19,3 +19,8 @@ SIM_DEFINE       = +define+{name}={value}
 # The chip rules refuse latches, combinational loops and undriven or multiply
 # driven nets. Without them the reader only parses.
 ELAB_CMD         = gatesyn lint --top vl_top --rules chip --no-latches -f
+
+# ----------------------------------------------------------------------------
+# Synthesis at the slow corner
+# ----------------------------------------------------------------------------
+SYNTH_CMD        = gatesyn tools/synth.tcl
