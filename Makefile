@@ -11,9 +11,10 @@ TB_F    := dv/tb.f
 TESTS   := dv/cases/tests.txt
 
 include tools/tools.mk
+include syn/libs.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-header \
-        test-sim test-verilator mutants mutants-prove tables clean
+        test-sim test-verilator synth mutants mutants-prove tables clean
 
 all: lint test elab
 
@@ -53,6 +54,15 @@ test-sim:
 test-verilator:
 	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/verilator -j $(JOBS) \
 	    --verilator
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing of the default build at the slow corner
+# ----------------------------------------------------------------------------
+synth:
+	mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD) $(BUILD)/synth syn/vl_top.sdc $(RTL_F) $(JOBS) $(ASAP7_SLOW_LIBS) \
+	    > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
+	cat $(BUILD)/synth/summary.txt
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy of the tree
