@@ -1,5 +1,5 @@
 // ============================================================================
-// vl_ram_1r1w.v : 1R1W register file, behavioral model
+// vl_ram_1r1w.v : 1R1W register file, flops or regfile macros
 // ============================================================================
 module vl_ram_1r1w #(
     parameter integer DEPTH  = 128,
@@ -12,23 +12,138 @@ module vl_ram_1r1w #(
     input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output reg  [ WIDTH-1:0] rd_data
+    output wire [ WIDTH-1:0] rd_data
 );
 
-  reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
+  // ---------------------------------------------------------------------------
+  // Mapping
+  // ---------------------------------------------------------------------------
+  localparam integer RAM_FLOP_BITS = 4096;
+  localparam integer RAM_MACRO_DEPTH = 128;
+  localparam integer RAM_MACRO_AW = 7;
+  localparam integer RAM_MACRO_W = 64;
 
-  // Write port
-  always @(posedge clk) begin
-    if (wr_en) begin
-      ram_mem[wr_addr] <= wr_data;
-    end
-  end
+  localparam integer RAM_ROWS = (DEPTH + RAM_MACRO_DEPTH - 1) / RAM_MACRO_DEPTH;
+  localparam integer RAM_COLS = (WIDTH + RAM_MACRO_W - 1) / RAM_MACRO_W;
+  localparam integer RAM_PAD_W = RAM_COLS * RAM_MACRO_W;
+  localparam integer RAM_FULL_AW = (ADDR_W > RAM_MACRO_AW) ? ADDR_W : RAM_MACRO_AW + 1;
+  localparam integer RAM_ROW_W = RAM_FULL_AW - RAM_MACRO_AW;
 
-  // Read of the address being written returns the old word
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_data <= ram_mem[rd_addr];
+  localparam [RAM_MACRO_W-1:0] RAM_MASK_ALL = {RAM_MACRO_W{1'b1}};
+
+  generate
+    if (DEPTH * WIDTH <= RAM_FLOP_BITS) begin : g_flops
+
+      // =======================================================================
+      // Flop array
+      // =======================================================================
+      reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
+      reg [WIDTH-1:0] ram_rd_data;
+
+      // Write port
+      always @(posedge clk) begin
+        if (wr_en) begin
+          ram_mem[wr_addr] <= wr_data;
+        end
+      end
+
+      // Read of the address being written returns the old word
+      always @(posedge clk) begin
+        if (rd_en) begin
+          ram_rd_data <= ram_mem[rd_addr];
+        end
+      end
+
+      assign rd_data = ram_rd_data;
+
+    end else begin : g_macros
+
+      // =======================================================================
+      // Macro tiles, RAM_ROWS deep and RAM_COLS wide
+      // =======================================================================
+      // Each tile has its own read and write port, so a write and a read
+      // never compete, whichever rows they address.
+      wire [   RAM_FULL_AW-1:0] ram_wr_addr;
+      wire [   RAM_FULL_AW-1:0] ram_rd_addr;
+      wire [     RAM_ROW_W-1:0] ram_wr_row;
+      wire [     RAM_ROW_W-1:0] ram_rd_row;
+      wire [     RAM_PAD_W-1:0] ram_wr_data;
+      wire [      RAM_ROWS-1:0] ram_wr_sel;
+      wire [      RAM_ROWS-1:0] ram_rd_sel;
+      wire [RAM_ROWS*WIDTH-1:0] ram_row_rd_data;
+      reg  [      RAM_ROWS-1:0] ram_rd_sel_s1;
+      reg  [         WIDTH-1:0] ram_rd_data;
+
+      // Address and data padding
+      if (ADDR_W < RAM_FULL_AW) begin : g_addr_pad
+        assign ram_wr_addr = {{(RAM_FULL_AW - ADDR_W) {1'b0}}, wr_addr};
+        assign ram_rd_addr = {{(RAM_FULL_AW - ADDR_W) {1'b0}}, rd_addr};
+      end else begin : g_addr_full
+        assign ram_wr_addr = wr_addr;
+        assign ram_rd_addr = rd_addr;
+      end
+
+      if (RAM_PAD_W > WIDTH) begin : g_data_pad
+        assign ram_wr_data = {{(RAM_PAD_W - WIDTH) {1'b0}}, wr_data};
+      end else begin : g_data_full
+        assign ram_wr_data = wr_data;
+      end
+
+      assign ram_wr_row = ram_wr_addr[RAM_FULL_AW-1:RAM_MACRO_AW];
+      assign ram_rd_row = ram_rd_addr[RAM_FULL_AW-1:RAM_MACRO_AW];
+
+      genvar row;
+      genvar column;
+      for (row = 0; row < RAM_ROWS; row = row + 1) begin : g_row
+        wire [RAM_PAD_W-1:0] ram_row_out;
+
+        assign ram_wr_sel[row] = (ram_wr_row == row);
+        assign ram_rd_sel[row] = (ram_rd_row == row);
+
+        for (column = 0; column < RAM_COLS; column = column + 1) begin : g_col
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (wr_en & ram_wr_sel[row]),
+              .waddr_in (ram_wr_addr[RAM_MACRO_AW-1:0]),
+              .wdata_in (ram_wr_data[column*RAM_MACRO_W+:RAM_MACRO_W]),
+              .wmask_in (RAM_MASK_ALL),
+              .rclk     (clk),
+              .ren_in   (rd_en & ram_rd_sel[row]),
+              .raddr_in (ram_rd_addr[RAM_MACRO_AW-1:0]),
+              .rdata_out(ram_row_out[column*RAM_MACRO_W+:RAM_MACRO_W])
+          );
+        end
+
+        assign ram_row_rd_data[row*WIDTH+:WIDTH] = ram_row_out[WIDTH-1:0];
+
+        if (RAM_PAD_W > WIDTH) begin : g_spare
+          wire [RAM_PAD_W-WIDTH-1:0] ram_spare_unused;
+
+          assign ram_spare_unused = ram_row_out[RAM_PAD_W-1:WIDTH];
+        end
+      end
+
+      // Read row select. It has no reset because the wrapper has none, and
+      // like the read data it is defined from the first read on.
+      always @(posedge clk) begin
+        if (rd_en) begin
+          ram_rd_sel_s1 <= ram_rd_sel;
+        end
+      end
+
+      // Read data, AND-OR over the rows
+      integer index;
+      always @(*) begin
+        ram_rd_data = {WIDTH{1'b0}};
+        for (index = 0; index < RAM_ROWS; index = index + 1) begin
+          ram_rd_data = ram_rd_data |
+              (ram_row_rd_data[index*WIDTH+:WIDTH] & {WIDTH{ram_rd_sel_s1[index]}});
+        end
+      end
+
+      assign rd_data = ram_rd_data;
+
     end
-  end
+  endgenerate
 
 endmodule
