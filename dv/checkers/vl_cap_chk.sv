@@ -1,0 +1,157 @@
+// ============================================================================
+// vl_cap_chk.sv : capture handshake, read port and duration checker
+// ============================================================================
+module vl_cap_chk #(
+    parameter int CAP_DEPTH = 4096
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_cap_start,
+    input logic        cap_busy,
+    input logic        cap_done,
+    input logic        cap_reject,
+    input logic [ 3:0] cap_reason,
+    input logic [31:0] cap_ginv,
+    input logic [31:0] cap_energy,
+    input logic [31:0] cap_power,
+    input logic [15:0] cap_delay,
+    input logic        nwt_cap_rd_en,
+    input logic        reg_cap_rd_en,
+    input logic        cap_rd_valid,
+    input logic        cap_u_write,
+    input logic        cap_f_write,
+    input logic        farrow_y_wr_en
+);
+
+  // Recording and the four passes over the capture take 5 * CAP_DEPTH
+  // cycles. The correlator, PLANT_DELAY and the binary32 programs add less
+  // than 8,000.
+  localparam int CHK_BOUND = 5 * CAP_DEPTH + 9216;
+  localparam logic [3:0] CHK_REASON_MAX = 4'd6;
+  localparam logic signed [15:0] CHK_DELAY_MIN = -16'sd8192;  // lag 0, d = -32
+  localparam logic signed [15:0] CHK_DELAY_MAX = 16'sd7936;  // lag 63, d = 31
+
+  // ---------------------------------------------------------------------------
+  // Open capture and its age
+  // ---------------------------------------------------------------------------
+  // A start may meet the end of the previous capture in the same cycle.
+  logic chk_open;
+  int   chk_age;
+  logic chk_started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chk_open    <= 1'b0;
+      chk_age     <= 0;
+      chk_started <= 1'b0;
+    end else begin
+      chk_started <= 1'b1;
+      if (seq_cap_start) begin
+        chk_open <= 1'b1;
+        chk_age  <= 0;
+      end else if (cap_done || cap_reject) begin
+        chk_open <= 1'b0;
+      end else if (chk_open) begin
+        chk_age <= chk_age + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // One end per start
+  // ---------------------------------------------------------------------------
+  a_no_start_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cap_start |-> !cap_busy && (!chk_open || cap_done || cap_reject))
+  else $error("capture started while the previous one is running");
+
+  a_one_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cap_done && cap_reject))
+  else $error("capture ended with both done and reject");
+
+  a_end_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (cap_done || cap_reject) |-> chk_open)
+  else $error("done or reject without a capture");
+
+  a_end_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cap_done || cap_reject) |=> !(cap_done || cap_reject))
+  else $error("done or reject held for more than one cycle");
+
+  a_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_open |-> (chk_age < CHK_BOUND))
+  else $error("capture ran past its cycle bound");
+
+  // ---------------------------------------------------------------------------
+  // Busy
+  // ---------------------------------------------------------------------------
+  a_busy_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cap_start |=> cap_busy)
+  else $error("busy did not rise after the start");
+
+  a_busy_open :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_busy |-> chk_open)
+  else $error("busy without a capture");
+
+  a_busy_end :
+  assert property (@(posedge clk) disable iff (!rst_n) (cap_done || cap_reject) |-> !cap_busy)
+  else $error("busy still high at the end of a capture");
+
+  a_busy_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_open && !seq_cap_start && !(cap_done || cap_reject)) |-> cap_busy)
+  else $error("busy dropped before the end of a capture");
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+  a_reason_done :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_done |-> (cap_reason == '0))
+  else $error("done with a reject reason");
+
+  a_reason_reject :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_reject |-> ((cap_reason != '0) && (cap_reason <= CHK_REASON_MAX)))
+  else $error("reject without a valid reason");
+
+  a_delay_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_done |-> (($signed(
+      cap_delay
+  ) >= CHK_DELAY_MIN) && ($signed(
+      cap_delay
+  ) <= CHK_DELAY_MAX)))
+  else $error("delay outside the lag range");
+
+  a_results_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (chk_started && !cap_done) |-> ($stable(
+      cap_ginv
+  ) && $stable(
+      cap_energy
+  ) && $stable(
+      cap_power
+  ) && $stable(
+      cap_delay
+  )))
+  else $error("results changed without cap_done");
+
+  // ---------------------------------------------------------------------------
+  // Memory ports
+  // ---------------------------------------------------------------------------
+  a_engine_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) nwt_cap_rd_en |-> !cap_busy)
+  else $error("engine read while the capture unit is busy");
+
+  a_window_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_cap_rd_en |-> ##2 cap_rd_valid)
+  else $error("window read not answered two cycles later");
+
+  a_window_request :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_rd_valid |-> $past(reg_cap_rd_en, 2))
+  else $error("window answer without a request");
+
+  a_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cap_u_write || cap_f_write || farrow_y_wr_en) |-> cap_busy)
+  else $error("capture memory written while idle");
+
+endmodule

@@ -1,0 +1,851 @@
+// ============================================================================
+// vl_cap.v : capture, alignment, gain and error power
+// ============================================================================
+module vl_cap #(
+    parameter integer CAP_DEPTH = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // actuator input slot
+    input wire        act_u_valid,
+    input wire [15:0] act_u_i,
+    input wire [15:0] act_u_q,
+    input wire        reg_dpd_bypass,
+
+    // observation ADC
+    input wire        adc_valid,
+    input wire [13:0] adc_i,
+    input wire [13:0] adc_q,
+
+    // configuration
+    input wire [31:0] reg_cap_cfg,
+    input wire [31:0] reg_cap_qual,
+
+    // sequencing and results
+    input  wire        seq_cap_start,
+    output reg         cap_busy,
+    output reg         cap_done,
+    output reg         cap_reject,
+    output reg  [ 3:0] cap_reason,
+    output reg  [31:0] cap_ginv,
+    output reg  [31:0] cap_energy,
+    output reg  [31:0] cap_power,
+    output reg  [15:0] cap_delay,
+
+    // engine read port, one cycle latency
+    input  wire        nwt_cap_rd_en,
+    input  wire [13:0] nwt_cap_rd_addr,
+    output wire [31:0] cap_u_rd_data,
+    output wire [31:0] cap_y_rd_data,
+
+    // register window read
+    input  wire        reg_cap_rd_en,
+    input  wire [ 1:0] reg_cap_rd_mem,
+    input  wire [15:0] reg_cap_rd_index,
+    output reg         cap_rd_valid,
+    output reg  [31:0] cap_rd_data
+);
+
+  `include "vl_defs.vh"
+
+  // ===========================================================================
+  // Sizes, fields and codes
+  // ===========================================================================
+  localparam integer CAP_AW = VL_CAP_AW;
+  localparam integer CAP_U_WORDS = CAP_DEPTH + VL_CAP_HIST;
+  localparam integer CAP_F_WORDS = CAP_DEPTH + VL_CAP_RAW_XTRA;
+  localparam integer CAP_U_AW = $clog2(CAP_U_WORDS);
+  localparam integer CAP_F_AW = $clog2(CAP_F_WORDS);
+  localparam integer CAP_U_LAST_INT = CAP_U_WORDS - 1;
+  localparam integer CAP_F_LAST_INT = CAP_F_WORDS - 1;
+  localparam integer CAP_IQ_W = 2 * VL_SAMPLE_W;
+  localparam integer CAP_RAW_W = 2 * VL_ADC_W;
+  localparam integer CAP_SUM_W = 48;
+  localparam integer CAP_CORR_W = 32;
+  localparam integer CAP_TAPS_W = 4 * VL_PULSE_W;
+  localparam integer CAP_INDEX_W = 16;
+
+  localparam [CAP_AW-1:0] CAP_U_LAST = CAP_U_LAST_INT[CAP_AW-1:0];
+  localparam [CAP_AW-1:0] CAP_F_LAST = CAP_F_LAST_INT[CAP_AW-1:0];
+  localparam [CAP_INDEX_W-1:0] CAP_U_LIMIT = CAP_U_WORDS[CAP_INDEX_W-1:0];
+  localparam [CAP_INDEX_W-1:0] CAP_F_LIMIT = CAP_F_WORDS[CAP_INDEX_W-1:0];
+
+  // f[0] is the ADC sample 81 + PLANT_DELAY - 40 cycles after u[0]
+  localparam integer CAP_DELAY_FIELD_W = 10;
+  localparam integer CAP_WAIT_W = CAP_DELAY_FIELD_W + 1;
+  localparam integer CAP_F_OFFSET_INT = VL_ACT_TO_DAC - VL_CAP_RAW_PRE;
+  localparam [CAP_WAIT_W-1:0] CAP_F_OFFSET = CAP_F_OFFSET_INT[CAP_WAIT_W-1:0];
+
+  // CAP_CFG and CAP_QUAL fields
+  localparam integer CAP_CLIP_LSB = 16;
+  localparam integer CAP_LIMIT_W = 16;
+  localparam integer CAP_CORR_MIN_W = 16;
+  localparam integer CAP_GAIN_W = 8;
+  localparam integer CAP_GAIN_MIN_LSB = 16;
+  localparam integer CAP_GAIN_MAX_LSB = 24;
+
+  localparam [VL_ADC_W-1:0] CAP_ADC_MAX = {1'b0, {(VL_ADC_W - 1) {1'b1}}};
+  localparam [VL_ADC_W-1:0] CAP_ADC_MIN = {1'b1, {(VL_ADC_W - 1) {1'b0}}};
+
+  localparam [VL_REASON_W-1:0] CAP_OK = 4'd0;
+  localparam [VL_REASON_W-1:0] CAP_REJ_CLIP = 4'd1;
+  localparam [VL_REASON_W-1:0] CAP_REJ_GAP = 4'd2;
+  localparam [VL_REASON_W-1:0] CAP_REJ_UFLOW = 4'd3;
+  localparam [VL_REASON_W-1:0] CAP_REJ_BYPASS = 4'd4;
+  localparam [VL_REASON_W-1:0] CAP_REJ_CORR = 4'd5;
+  localparam [VL_REASON_W-1:0] CAP_REJ_GAIN = 4'd6;
+
+  localparam [1:0] CAP_MEM_U = 2'd0;
+  localparam [1:0] CAP_MEM_F = 2'd1;
+  localparam [1:0] CAP_MEM_Y = 2'd2;
+
+  // Delay d in Q8.8, lag 32 is d = 0
+  localparam integer CAP_D_W = 16;
+  localparam integer CAP_D_FRAC = 8;
+  localparam integer CAP_LAG_W = $clog2(VL_CAP_LAGS);
+  localparam integer CAP_QUOT_W = CAP_D_FRAC + 1;
+  localparam integer CAP_MAG_W = VL_CORDIC_W;
+  localparam integer CAP_DIV_W = 24;
+  localparam integer CAP_TAP_OFFSET_INT = VL_CAP_RAW_PRE - 1;
+  localparam [CAP_AW-1:0] CAP_TAP_OFFSET = CAP_TAP_OFFSET_INT[CAP_AW-1:0];
+
+  // Program numbers of the binary32 sequencer
+  localparam [1:0] CAP_PROG_CORR = 2'd0;
+  localparam [1:0] CAP_PROG_TAPS = 2'd1;
+  localparam [1:0] CAP_PROG_GAIN = 2'd2;
+  localparam [1:0] CAP_PROG_POWER = 2'd3;
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+  reg                 cap_u_valid_s1;
+  reg                 cap_bypass_s1;
+  reg                 cap_adc_valid_s1;
+  reg [ CAP_IQ_W-1:0] cap_u_s1;
+  reg [CAP_RAW_W-1:0] cap_adc_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_u_valid_s1   <= 1'b0;
+      cap_bypass_s1    <= 1'b0;
+      cap_adc_valid_s1 <= 1'b0;
+    end else begin
+      cap_u_valid_s1   <= act_u_valid;
+      cap_bypass_s1    <= reg_dpd_bypass;
+      cap_adc_valid_s1 <= adc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cap_u_s1   <= {act_u_q, act_u_i};
+    cap_adc_s1 <= {adc_q, adc_i};
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  localparam integer CAP_STATE_W = 4;
+  localparam [CAP_STATE_W-1:0] CAP_IDLE = 4'd0;
+  localparam [CAP_STATE_W-1:0] CAP_RECORD = 4'd1;
+  localparam [CAP_STATE_W-1:0] CAP_CHECK = 4'd2;
+  localparam [CAP_STATE_W-1:0] CAP_CORR = 4'd3;
+  localparam [CAP_STATE_W-1:0] CAP_PREP = 4'd4;
+  localparam [CAP_STATE_W-1:0] CAP_DELTA = 4'd5;
+  localparam [CAP_STATE_W-1:0] CAP_QUAL = 4'd6;
+  localparam [CAP_STATE_W-1:0] CAP_TAPS = 4'd7;
+  localparam [CAP_STATE_W-1:0] CAP_FARROW = 4'd8;
+  localparam [CAP_STATE_W-1:0] CAP_GAIN = 4'd9;
+  localparam [CAP_STATE_W-1:0] CAP_TAU = 4'd10;
+  localparam [CAP_STATE_W-1:0] CAP_TAU_DIV = 4'd11;
+  localparam [CAP_STATE_W-1:0] CAP_ERROR = 4'd12;
+  localparam [CAP_STATE_W-1:0] CAP_POWER = 4'd13;
+  localparam [CAP_STATE_W-1:0] CAP_FINISH = 4'd14;
+
+  reg         [                   CAP_STATE_W-1:0] cap_state;
+  reg                                              cap_second;
+  reg         [                   VL_REASON_W-1:0] cap_end_reason;
+
+  // settings, sampled at the start
+  reg         [                   CAP_LIMIT_W-1:0] cap_clip_limit;
+  reg         [                CAP_CORR_MIN_W-1:0] cap_corr_min;
+  reg         [                    CAP_GAIN_W-1:0] cap_gain_min;
+  reg         [                    CAP_GAIN_W-1:0] cap_gain_max;
+
+  // recording
+  reg         [                        CAP_AW-1:0] cap_u_cnt;
+  reg                                              cap_u_active;
+  reg         [                    CAP_WAIT_W-1:0] cap_f_wait;
+  reg         [                        CAP_AW-1:0] cap_f_cnt;
+  reg         [                        CAP_AW-1:0] cap_clip_cnt;
+  reg                                              cap_seen_gap;
+  reg                                              cap_seen_uflow;
+  reg                                              cap_seen_bypass;
+
+  // unit starts, one cycle each
+  reg                                              cap_corr_go;
+  reg                                              cap_div_go;
+  reg                                              cap_calc_go;
+  reg         [                               1:0] cap_calc_prog;
+  reg                                              cap_farrow_go;
+  reg                                              cap_err_go;
+
+  // alignment
+  reg signed  [                       CAP_MAG_W:0] cap_mag_diff;
+  reg         [                       CAP_MAG_W:0] cap_mag_pair;
+  reg signed  [                       CAP_D_W-1:0] cap_d;
+
+  wire                                             cap_u_write;
+  wire                                             cap_f_write;
+  wire                                             cap_adc_clipped;
+
+  wire                                             corr_done;
+  wire        [                     CAP_LAG_W-1:0] corr_lag;
+  wire                                             corr_edge;
+  wire                                             div_done;
+  wire signed [                    CAP_QUOT_W-1:0] div_quot;
+  wire                                             calc_done;
+  wire                                             calc_corr_weak;
+  wire                                             calc_gain_low;
+  wire                                             calc_gain_high;
+  wire                                             farrow_done;
+  wire                                             err_done;
+
+  // CAP_CFG bits between PLANT_DELAY and CLIP_LIMIT are not used
+  wire        [CAP_CLIP_LSB-CAP_DELAY_FIELD_W-1:0] cap_cfg_spare_unused;
+
+  assign cap_cfg_spare_unused = reg_cap_cfg[CAP_CLIP_LSB-1:CAP_DELAY_FIELD_W];
+
+  assign cap_u_write = (cap_state == CAP_RECORD) && cap_u_active;
+  assign cap_f_write = (cap_state == CAP_RECORD) && (cap_f_wait == {CAP_WAIT_W{1'b0}});
+  assign cap_adc_clipped = (cap_adc_s1[VL_ADC_W-1:0] == CAP_ADC_MAX) ||
+      (cap_adc_s1[VL_ADC_W-1:0] == CAP_ADC_MIN) ||
+      (cap_adc_s1[CAP_RAW_W-1:VL_ADC_W] == CAP_ADC_MAX) ||
+      (cap_adc_s1[CAP_RAW_W-1:VL_ADC_W] == CAP_ADC_MIN);
+
+  // ---------------------------------------------------------------------------
+  // Capture end, lowest reason first
+  // ---------------------------------------------------------------------------
+  always @(*) begin
+    if ({{(CAP_LIMIT_W - CAP_AW) {1'b0}}, cap_clip_cnt} > cap_clip_limit) begin
+      cap_end_reason = CAP_REJ_CLIP;
+    end else if (cap_seen_gap) begin
+      cap_end_reason = CAP_REJ_GAP;
+    end else if (cap_seen_uflow) begin
+      cap_end_reason = CAP_REJ_UFLOW;
+    end else if (cap_seen_bypass) begin
+      cap_end_reason = CAP_REJ_BYPASS;
+    end else begin
+      cap_end_reason = CAP_OK;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass sequence
+  // ---------------------------------------------------------------------------
+  reg [VL_REASON_W-1:0] cap_final_reason;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_state        <= CAP_IDLE;
+      cap_second       <= 1'b0;
+      cap_final_reason <= CAP_OK;
+      cap_busy         <= 1'b0;
+      cap_corr_go      <= 1'b0;
+      cap_div_go       <= 1'b0;
+      cap_calc_go      <= 1'b0;
+      cap_calc_prog    <= CAP_PROG_CORR;
+      cap_farrow_go    <= 1'b0;
+      cap_err_go       <= 1'b0;
+    end else begin
+      cap_corr_go   <= 1'b0;
+      cap_div_go    <= 1'b0;
+      cap_calc_go   <= 1'b0;
+      cap_farrow_go <= 1'b0;
+      cap_err_go    <= 1'b0;
+      case (cap_state)
+        CAP_IDLE: begin
+          cap_second       <= 1'b0;
+          cap_final_reason <= CAP_OK;
+          if (seq_cap_start) begin
+            cap_state <= CAP_RECORD;
+            cap_busy  <= 1'b1;
+          end
+        end
+        CAP_RECORD: begin
+          if (cap_f_write && (cap_f_cnt == CAP_F_LAST)) cap_state <= CAP_CHECK;
+        end
+        CAP_CHECK: begin
+          if (cap_end_reason != CAP_OK) begin
+            cap_state        <= CAP_FINISH;
+            cap_final_reason <= cap_end_reason;
+          end else begin
+            cap_state   <= CAP_CORR;
+            cap_corr_go <= 1'b1;
+          end
+        end
+
+        // coarse delay and its quality
+        CAP_CORR: begin
+          if (corr_done && corr_edge) begin
+            cap_state        <= CAP_FINISH;
+            cap_final_reason <= CAP_REJ_CORR;
+          end else if (corr_done) begin
+            cap_state <= CAP_PREP;
+          end
+        end
+        CAP_PREP: begin
+          cap_state  <= CAP_DELTA;
+          cap_div_go <= 1'b1;
+        end
+        CAP_DELTA: begin
+          if (div_done) begin
+            cap_state     <= CAP_QUAL;
+            cap_calc_go   <= 1'b1;
+            cap_calc_prog <= CAP_PROG_CORR;
+          end
+        end
+        CAP_QUAL: begin
+          if (calc_done && calc_corr_weak) begin
+            cap_state        <= CAP_FINISH;
+            cap_final_reason <= CAP_REJ_CORR;
+          end else if (calc_done) begin
+            cap_state     <= CAP_TAPS;
+            cap_calc_go   <= 1'b1;
+            cap_calc_prog <= CAP_PROG_TAPS;
+          end
+        end
+
+        // interpolation, gain and residual delay, twice
+        CAP_TAPS: begin
+          if (calc_done) begin
+            cap_state     <= CAP_FARROW;
+            cap_farrow_go <= 1'b1;
+          end
+        end
+        CAP_FARROW: begin
+          if (farrow_done) begin
+            cap_state     <= CAP_GAIN;
+            cap_calc_go   <= 1'b1;
+            cap_calc_prog <= CAP_PROG_GAIN;
+          end
+        end
+        CAP_GAIN: begin
+          if (calc_done && !cap_second) begin
+            cap_state  <= CAP_TAU;
+            cap_err_go <= 1'b1;
+          end else if (calc_done && (calc_gain_low || calc_gain_high)) begin
+            cap_state        <= CAP_FINISH;
+            cap_final_reason <= CAP_REJ_GAIN;
+          end else if (calc_done) begin
+            cap_state  <= CAP_ERROR;
+            cap_err_go <= 1'b1;
+          end
+        end
+        CAP_TAU: begin
+          if (err_done) begin
+            cap_state  <= CAP_TAU_DIV;
+            cap_div_go <= 1'b1;
+          end
+        end
+        CAP_TAU_DIV: begin
+          if (div_done) begin
+            cap_state     <= CAP_TAPS;
+            cap_second    <= 1'b1;
+            cap_calc_go   <= 1'b1;
+            cap_calc_prog <= CAP_PROG_TAPS;
+          end
+        end
+
+        // error power
+        CAP_ERROR: begin
+          if (err_done) begin
+            cap_state     <= CAP_POWER;
+            cap_calc_go   <= 1'b1;
+            cap_calc_prog <= CAP_PROG_POWER;
+          end
+        end
+        CAP_POWER: begin
+          if (calc_done) cap_state <= CAP_FINISH;
+        end
+        CAP_FINISH: begin
+          cap_state <= CAP_IDLE;
+          cap_busy  <= 1'b0;
+        end
+        default: begin
+          cap_state <= CAP_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Recording
+  // ===========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_clip_limit  <= {CAP_LIMIT_W{1'b0}};
+      cap_corr_min    <= {CAP_CORR_MIN_W{1'b0}};
+      cap_gain_min    <= {CAP_GAIN_W{1'b0}};
+      cap_gain_max    <= {CAP_GAIN_W{1'b0}};
+      cap_u_cnt       <= {CAP_AW{1'b0}};
+      cap_u_active    <= 1'b0;
+      cap_f_wait      <= {CAP_WAIT_W{1'b0}};
+      cap_f_cnt       <= {CAP_AW{1'b0}};
+      cap_clip_cnt    <= {CAP_AW{1'b0}};
+      cap_seen_gap    <= 1'b0;
+      cap_seen_uflow  <= 1'b0;
+      cap_seen_bypass <= 1'b0;
+    end else if ((cap_state == CAP_IDLE) && seq_cap_start) begin
+      cap_clip_limit  <= reg_cap_cfg[CAP_CLIP_LSB+:CAP_LIMIT_W];
+      cap_corr_min    <= reg_cap_qual[CAP_CORR_MIN_W-1:0];
+      cap_gain_min    <= reg_cap_qual[CAP_GAIN_MIN_LSB+:CAP_GAIN_W];
+      cap_gain_max    <= reg_cap_qual[CAP_GAIN_MAX_LSB+:CAP_GAIN_W];
+      cap_u_cnt       <= {CAP_AW{1'b0}};
+      cap_u_active    <= 1'b1;
+      cap_f_wait      <= CAP_F_OFFSET + {1'b0, reg_cap_cfg[CAP_DELAY_FIELD_W-1:0]};
+      cap_f_cnt       <= {CAP_AW{1'b0}};
+      cap_clip_cnt    <= {CAP_AW{1'b0}};
+      cap_seen_gap    <= 1'b0;
+      cap_seen_uflow  <= 1'b0;
+      cap_seen_bypass <= 1'b0;
+    end else if (cap_state == CAP_RECORD) begin
+      if (cap_u_write) begin
+        cap_u_cnt <= cap_u_cnt + 1'b1;
+        if (cap_u_cnt == CAP_U_LAST) cap_u_active <= 1'b0;
+        if (!cap_u_valid_s1) cap_seen_uflow <= 1'b1;
+        if (cap_bypass_s1) cap_seen_bypass <= 1'b1;
+      end
+      if (!cap_f_write) begin
+        cap_f_wait <= cap_f_wait - 1'b1;
+      end else begin
+        cap_f_cnt <= cap_f_cnt + 1'b1;
+        if (!cap_adc_valid_s1) cap_seen_gap <= 1'b1;
+        if (cap_adc_valid_s1 && cap_adc_clipped) cap_clip_cnt <= cap_clip_cnt + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Delay
+  // ===========================================================================
+  // A, B and C are the magnitudes around the peak. (A - C) / (2 (A - 2B + C))
+  // is set up over two cycles so that each holds one add.
+  wire [CAP_MAG_W-1:0] corr_mag_a;
+  wire [CAP_MAG_W-1:0] corr_mag_b;
+  wire [CAP_MAG_W-1:0] corr_mag_c;
+  wire [CAP_SUM_W-1:0] err_sum_a;
+  wire [CAP_SUM_W-1:0] err_sum_b;
+  wire signed [CAP_MAG_W+2:0] cap_curve;
+  wire signed [CAP_D_W-1:0] cap_coarse;
+  reg [CAP_SUM_W-1:0] cap_div_num;
+  reg [CAP_SUM_W-1:0] cap_div_den;
+
+  assign cap_curve = $signed({2'b00, cap_mag_pair}) - $signed({2'b00, corr_mag_b, 1'b0});
+
+  // lag - 32 in the integer byte
+  assign cap_coarse = {
+    {(CAP_D_W - CAP_D_FRAC - CAP_LAG_W) {~corr_lag[CAP_LAG_W-1]}},
+    ~corr_lag[CAP_LAG_W-1],
+    corr_lag[CAP_LAG_W-2:0],
+    {CAP_D_FRAC{1'b0}}
+  };
+
+  always @(posedge clk) begin
+    if (cap_state == CAP_PREP) begin
+      cap_mag_diff <= {1'b0, corr_mag_a} - {1'b0, corr_mag_c};
+      cap_mag_pair <= {1'b0, corr_mag_a} + {1'b0, corr_mag_c};
+    end
+  end
+
+  always @(*) begin
+    if (cap_state == CAP_TAU_DIV) begin
+      cap_div_num = err_sum_a;
+      cap_div_den = err_sum_b;
+    end else begin
+      cap_div_num = {{(CAP_SUM_W - CAP_MAG_W - 1) {cap_mag_diff[CAP_MAG_W]}}, cap_mag_diff};
+      cap_div_den = {{(CAP_SUM_W - CAP_MAG_W - 4) {cap_curve[CAP_MAG_W+2]}}, cap_curve, 1'b0};
+    end
+  end
+
+  // d = l* - 32 + delta, then d - tau. The tau pass sums conj(du) * e with
+  // e = u - yg, which makes its quotient -tau.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_d <= {CAP_D_W{1'b0}};
+    end else if ((cap_state == CAP_IDLE) && seq_cap_start) begin
+      cap_d <= {CAP_D_W{1'b0}};
+    end else if ((cap_state == CAP_DELTA) && div_done) begin
+      cap_d <= cap_coarse + {{(CAP_D_W - CAP_QUOT_W) {div_quot[CAP_QUOT_W-1]}}, div_quot};
+    end else if ((cap_state == CAP_TAU_DIV) && div_done) begin
+      cap_d <= cap_d + {{(CAP_D_W - CAP_QUOT_W) {div_quot[CAP_QUOT_W-1]}}, div_quot};
+    end
+  end
+
+  vl_cap_div #(
+      .IN_W  (CAP_SUM_W),
+      .DIV_W (CAP_DIV_W),
+      .FRAC_W(CAP_D_FRAC)
+  ) u_div (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .div_start(cap_div_go),
+      .div_num  (cap_div_num),
+      .div_den  (cap_div_den),
+      .div_done (div_done),
+      .div_quot (div_quot)
+  );
+
+  // ===========================================================================
+  // Processing units
+  // ===========================================================================
+  wire                   corr_u_rd_en;
+  wire [     CAP_AW-1:0] corr_u_rd_addr;
+  wire                   corr_f_rd_en;
+  wire [     CAP_AW-1:0] corr_f_rd_addr;
+  wire [ CAP_CORR_W-1:0] corr_peak_re;
+  wire [ CAP_CORR_W-1:0] corr_peak_im;
+  wire [  CAP_SUM_W-1:0] corr_u_energy;
+  wire [  CAP_SUM_W-1:0] corr_f_energy;
+
+  wire                   farrow_u_rd_en;
+  wire [     CAP_AW-1:0] farrow_u_rd_addr;
+  wire                   farrow_f_rd_en;
+  wire [     CAP_AW-1:0] farrow_f_rd_addr;
+  wire                   farrow_y_wr_en;
+  wire [     CAP_AW-1:0] farrow_y_wr_addr;
+  wire [   CAP_IQ_W-1:0] farrow_y_wr_data;
+  wire [  CAP_SUM_W-1:0] farrow_ag_re;
+  wire [  CAP_SUM_W-1:0] farrow_ag_im;
+  wire [  CAP_SUM_W-1:0] farrow_bg;
+  wire [ CAP_TAPS_W-1:0] calc_taps;
+  wire [VL_SAMPLE_W-1:0] calc_gi_re;
+  wire [VL_SAMPLE_W-1:0] calc_gi_im;
+  wire [    VL_FP_W-1:0] calc_energy_fp;
+  wire [    VL_FP_W-1:0] calc_power_fp;
+
+  wire                   err_u_rd_en;
+  wire [     CAP_AW-1:0] err_u_rd_addr;
+  wire                   err_y_rd_en;
+  wire [     CAP_AW-1:0] err_y_rd_addr;
+
+  wire [   CAP_IQ_W-1:0] cap_u_rdata;
+  wire [  CAP_RAW_W-1:0] cap_f_rdata;
+  wire [   CAP_IQ_W-1:0] cap_y_rdata;
+  wire [     CAP_AW-1:0] cap_f_first;
+
+  // First raw index of the interpolator, 39 + floor(d)
+  assign cap_f_first = CAP_TAP_OFFSET + {{(CAP_AW - CAP_D_W + CAP_D_FRAC) {cap_d[CAP_D_W-1]}},
+                                         cap_d[CAP_D_W-1:CAP_D_FRAC]};
+
+  vl_cap_corr u_corr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .corr_start    (cap_corr_go),
+      .corr_u_rd_en  (corr_u_rd_en),
+      .corr_u_rd_addr(corr_u_rd_addr),
+      .corr_u_data   (cap_u_rdata),
+      .corr_f_rd_en  (corr_f_rd_en),
+      .corr_f_rd_addr(corr_f_rd_addr),
+      .corr_f_data   (cap_f_rdata),
+      .corr_done     (corr_done),
+      .corr_lag      (corr_lag),
+      .corr_edge     (corr_edge),
+      .corr_mag_a    (corr_mag_a),
+      .corr_mag_b    (corr_mag_b),
+      .corr_mag_c    (corr_mag_c),
+      .corr_peak_re  (corr_peak_re),
+      .corr_peak_im  (corr_peak_im),
+      .corr_u_energy (corr_u_energy),
+      .corr_f_energy (corr_f_energy)
+  );
+
+  vl_cap_calc u_calc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .calc_start    (cap_calc_go),
+      .calc_prog     (cap_calc_prog),
+      .calc_corr_re  (corr_peak_re),
+      .calc_corr_im  (corr_peak_im),
+      .calc_u_energy (corr_u_energy),
+      .calc_f_energy (corr_f_energy),
+      .calc_corr_min (cap_corr_min),
+      .calc_ag_re    (farrow_ag_re),
+      .calc_ag_im    (farrow_ag_im),
+      .calc_bg       (farrow_bg),
+      .calc_gain_min (cap_gain_min),
+      .calc_gain_max (cap_gain_max),
+      .calc_mu       (cap_d[CAP_D_FRAC-1:0]),
+      .calc_energy   (err_sum_a),
+      .calc_done     (calc_done),
+      .calc_taps     (calc_taps),
+      .calc_gi_re    (calc_gi_re),
+      .calc_gi_im    (calc_gi_im),
+      .calc_corr_weak(calc_corr_weak),
+      .calc_gain_low (calc_gain_low),
+      .calc_gain_high(calc_gain_high),
+      .calc_energy_fp(calc_energy_fp),
+      .calc_power_fp (calc_power_fp)
+  );
+
+  vl_cap_farrow #(
+      .CAP_DEPTH(CAP_DEPTH)
+  ) u_farrow (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .farrow_start    (cap_farrow_go),
+      .farrow_f_first  (cap_f_first),
+      .farrow_taps     (calc_taps),
+      .farrow_u_rd_en  (farrow_u_rd_en),
+      .farrow_u_rd_addr(farrow_u_rd_addr),
+      .farrow_u_data   (cap_u_rdata),
+      .farrow_f_rd_en  (farrow_f_rd_en),
+      .farrow_f_rd_addr(farrow_f_rd_addr),
+      .farrow_f_data   (cap_f_rdata),
+      .farrow_y_wr_en  (farrow_y_wr_en),
+      .farrow_y_wr_addr(farrow_y_wr_addr),
+      .farrow_y_wr_data(farrow_y_wr_data),
+      .farrow_done     (farrow_done),
+      .farrow_ag_re    (farrow_ag_re),
+      .farrow_ag_im    (farrow_ag_im),
+      .farrow_bg       (farrow_bg)
+  );
+
+  vl_cap_err #(
+      .CAP_DEPTH(CAP_DEPTH)
+  ) u_err (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .err_start    (cap_err_go),
+      .err_tau      (~cap_second),
+      .err_gi_re    (calc_gi_re),
+      .err_gi_im    (calc_gi_im),
+      .err_u_rd_en  (err_u_rd_en),
+      .err_u_rd_addr(err_u_rd_addr),
+      .err_u_data   (cap_u_rdata),
+      .err_y_rd_en  (err_y_rd_en),
+      .err_y_rd_addr(err_y_rd_addr),
+      .err_y_data   (cap_y_rdata),
+      .err_done     (err_done),
+      .err_sum_a    (err_sum_a),
+      .err_sum_b    (err_sum_b)
+  );
+
+  // ===========================================================================
+  // Memory ports
+  // ===========================================================================
+  // Capture writes, then one pass at a time. The engine and the register
+  // window reach the memories only while the unit is idle, the engine first.
+  // A window read that loses answers zero, because the register block
+  // refuses CAP_DATA reads while the engine is busy.
+  reg               cap_u_en;
+  reg  [CAP_AW-1:0] cap_u_addr;
+  reg               cap_f_en;
+  reg  [CAP_AW-1:0] cap_f_addr;
+  reg               cap_y_en;
+  reg               cap_y_we;
+  reg  [CAP_AW-1:0] cap_y_addr;
+
+  wire              cap_eng_rd;
+  wire              cap_win_rd;
+  wire              cap_win_u;
+  wire              cap_win_f;
+  wire              cap_win_y;
+  wire [CAP_AW-1:0] cap_win_addr;
+
+  assign cap_eng_rd = nwt_cap_rd_en && !cap_busy;
+  assign cap_win_rd = reg_cap_rd_en && !cap_busy && !nwt_cap_rd_en;
+  assign cap_win_u = cap_win_rd && (reg_cap_rd_mem == CAP_MEM_U) &&
+      (reg_cap_rd_index < CAP_U_LIMIT);
+  assign cap_win_f = cap_win_rd && (reg_cap_rd_mem == CAP_MEM_F) &&
+      (reg_cap_rd_index < CAP_F_LIMIT);
+  assign cap_win_y = cap_win_rd && (reg_cap_rd_mem == CAP_MEM_Y) &&
+      (reg_cap_rd_index < CAP_U_LIMIT);
+  assign cap_win_addr = reg_cap_rd_index[CAP_AW-1:0];
+
+  always @(*) begin
+    cap_u_en   = 1'b0;
+    cap_u_addr = cap_u_cnt;
+    case (cap_state)
+      CAP_IDLE: begin
+        cap_u_en   = cap_eng_rd || cap_win_u;
+        cap_u_addr = cap_eng_rd ? nwt_cap_rd_addr : cap_win_addr;
+      end
+      CAP_RECORD: begin
+        cap_u_en = cap_u_write;
+      end
+      CAP_CORR: begin
+        cap_u_en   = corr_u_rd_en;
+        cap_u_addr = corr_u_rd_addr;
+      end
+      CAP_FARROW: begin
+        cap_u_en   = farrow_u_rd_en;
+        cap_u_addr = farrow_u_rd_addr;
+      end
+      CAP_TAU, CAP_ERROR: begin
+        cap_u_en   = err_u_rd_en;
+        cap_u_addr = err_u_rd_addr;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always @(*) begin
+    cap_f_en   = 1'b0;
+    cap_f_addr = cap_f_cnt;
+    case (cap_state)
+      CAP_IDLE: begin
+        cap_f_en   = cap_win_f;
+        cap_f_addr = cap_win_addr;
+      end
+      CAP_RECORD: begin
+        cap_f_en = cap_f_write;
+      end
+      CAP_CORR: begin
+        cap_f_en   = corr_f_rd_en;
+        cap_f_addr = corr_f_rd_addr;
+      end
+      CAP_FARROW: begin
+        cap_f_en   = farrow_f_rd_en;
+        cap_f_addr = farrow_f_rd_addr;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always @(*) begin
+    cap_y_en   = 1'b0;
+    cap_y_we   = 1'b0;
+    cap_y_addr = farrow_y_wr_addr;
+    case (cap_state)
+      CAP_IDLE: begin
+        cap_y_en   = cap_eng_rd || cap_win_y;
+        cap_y_addr = cap_eng_rd ? nwt_cap_rd_addr : cap_win_addr;
+      end
+      CAP_FARROW: begin
+        cap_y_en = farrow_y_wr_en;
+        cap_y_we = farrow_y_wr_en;
+      end
+      CAP_TAU, CAP_ERROR: begin
+        cap_y_en   = err_y_rd_en;
+        cap_y_addr = err_y_rd_addr;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  vl_ram_sp #(
+      .DEPTH (CAP_U_WORDS),
+      .WIDTH (CAP_IQ_W),
+      .ADDR_W(CAP_U_AW)
+  ) u_u_ram (
+      .clk  (clk),
+      .en   (cap_u_en),
+      .we   (cap_u_write),
+      .addr (cap_u_addr[CAP_U_AW-1:0]),
+      .wdata(cap_u_s1),
+      .rdata(cap_u_rdata)
+  );
+
+  vl_ram_sp #(
+      .DEPTH (CAP_F_WORDS),
+      .WIDTH (CAP_RAW_W),
+      .ADDR_W(CAP_F_AW)
+  ) u_f_ram (
+      .clk  (clk),
+      .en   (cap_f_en),
+      .we   (cap_f_write),
+      .addr (cap_f_addr[CAP_F_AW-1:0]),
+      .wdata(cap_adc_s1),
+      .rdata(cap_f_rdata)
+  );
+
+  vl_ram_sp #(
+      .DEPTH (CAP_U_WORDS),
+      .WIDTH (CAP_IQ_W),
+      .ADDR_W(CAP_U_AW)
+  ) u_y_ram (
+      .clk  (clk),
+      .en   (cap_y_en),
+      .we   (cap_y_we),
+      .addr (cap_y_addr[CAP_U_AW-1:0]),
+      .wdata(farrow_y_wr_data),
+      .rdata(cap_y_rdata)
+  );
+
+  // Address bits above a memory's depth stay unconnected below 8,192 samples
+  wire [3*CAP_AW-1:0] cap_addr_unused;
+
+  assign cap_addr_unused = {cap_u_addr, cap_f_addr, cap_y_addr};
+
+  assign cap_u_rd_data   = cap_u_rdata;
+  assign cap_y_rd_data   = cap_y_rdata;
+
+  // ===========================================================================
+  // Register window answer, two cycles after the request
+  // ===========================================================================
+  reg cap_win_pend_s1;
+  reg cap_win_u_s1;
+  reg cap_win_f_s1;
+  reg cap_win_y_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_win_pend_s1 <= 1'b0;
+      cap_win_u_s1    <= 1'b0;
+      cap_win_f_s1    <= 1'b0;
+      cap_win_y_s1    <= 1'b0;
+      cap_rd_valid    <= 1'b0;
+      cap_rd_data     <= {CAP_IQ_W{1'b0}};
+    end else begin
+      cap_win_pend_s1 <= reg_cap_rd_en;
+      cap_win_u_s1    <= cap_win_u;
+      cap_win_f_s1    <= cap_win_f;
+      cap_win_y_s1    <= cap_win_y;
+      cap_rd_valid    <= cap_win_pend_s1;
+      if (cap_win_u_s1) begin
+        cap_rd_data <= cap_u_rdata;
+      end else if (cap_win_f_s1) begin
+        cap_rd_data <= {
+          {(VL_SAMPLE_W - VL_ADC_W) {cap_f_rdata[CAP_RAW_W-1]}},
+          cap_f_rdata[CAP_RAW_W-1:VL_ADC_W],
+          {(VL_SAMPLE_W - VL_ADC_W) {cap_f_rdata[VL_ADC_W-1]}},
+          cap_f_rdata[VL_ADC_W-1:0]
+        };
+      end else if (cap_win_y_s1) begin
+        cap_rd_data <= cap_y_rdata;
+      end else begin
+        cap_rd_data <= {CAP_IQ_W{1'b0}};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_done   <= 1'b0;
+      cap_reject <= 1'b0;
+      cap_reason <= CAP_OK;
+      cap_ginv   <= {CAP_IQ_W{1'b0}};
+      cap_energy <= {VL_FP_W{1'b0}};
+      cap_power  <= {VL_FP_W{1'b0}};
+      cap_delay  <= {CAP_D_W{1'b0}};
+    end else begin
+      cap_done   <= (cap_state == CAP_FINISH) && (cap_final_reason == CAP_OK);
+      cap_reject <= (cap_state == CAP_FINISH) && (cap_final_reason != CAP_OK);
+      if (cap_state == CAP_FINISH) cap_reason <= cap_final_reason;
+      if ((cap_state == CAP_FINISH) && (cap_final_reason == CAP_OK)) begin
+        cap_ginv   <= {calc_gi_im, calc_gi_re};
+        cap_energy <= calc_energy_fp;
+        cap_power  <= calc_power_fp;
+        cap_delay  <= cap_d;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,463 @@
+// ============================================================================
+// vl_cap_calc.v : binary32 sequencer for capture quality and gain
+// ============================================================================
+module vl_cap_calc (
+    input wire clk,
+    input wire rst_n,
+
+    // program start
+    input wire       calc_start,
+    input wire [1:0] calc_prog,
+
+    // integer operands
+    input wire [31:0] calc_corr_re,
+    input wire [31:0] calc_corr_im,
+    input wire [47:0] calc_u_energy,
+    input wire [47:0] calc_f_energy,
+    input wire [15:0] calc_corr_min,
+    input wire [47:0] calc_ag_re,
+    input wire [47:0] calc_ag_im,
+    input wire [47:0] calc_bg,
+    input wire [ 7:0] calc_gain_min,
+    input wire [ 7:0] calc_gain_max,
+    input wire [ 7:0] calc_mu,
+    input wire [47:0] calc_energy,
+
+    // results
+    output reg         calc_done,
+    output reg  [63:0] calc_taps,
+    output reg  [15:0] calc_gi_re,
+    output reg  [15:0] calc_gi_im,
+    output reg         calc_corr_weak,
+    output reg         calc_gain_low,
+    output reg         calc_gain_high,
+    output wire [31:0] calc_energy_fp,
+    output wire [31:0] calc_power_fp
+);
+
+  `include "vl_defs.vh"
+
+  // ===========================================================================
+  // Programs
+  // ===========================================================================
+  localparam [1:0] CALC_PROG_CORR = 2'd0;
+  localparam [1:0] CALC_PROG_TAPS = 2'd1;
+  localparam [1:0] CALC_PROG_GAIN = 2'd2;
+  localparam [1:0] CALC_PROG_POWER = 2'd3;
+
+  localparam integer CALC_PC_W = 6;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_CORR = 6'd0;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_TAPS = 6'd13;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_GAIN = 6'd34;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_POWER = 6'd59;
+
+  // ---------------------------------------------------------------------------
+  // Instruction fields: op, a, b, d
+  // ---------------------------------------------------------------------------
+  localparam integer CALC_OP_W = 3;
+  localparam integer CALC_SRC_W = 5;
+  localparam integer CALC_DST_W = 5;
+  localparam integer CALC_INSN_W = CALC_OP_W + 2 * CALC_SRC_W + CALC_DST_W;
+
+  localparam [CALC_OP_W-1:0] OP_END = 3'd0;
+  localparam [CALC_OP_W-1:0] OP_FROM = 3'd1;  // d = float(integer operand a)
+  localparam [CALC_OP_W-1:0] OP_MUL = 3'd2;
+  localparam [CALC_OP_W-1:0] OP_ADD = 3'd3;
+  localparam [CALC_OP_W-1:0] OP_SUB = 3'd4;
+  localparam [CALC_OP_W-1:0] OP_RECIP = 3'd5;
+  localparam [CALC_OP_W-1:0] OP_TOINT = 3'd6;  // integer result d = round(a)
+  localparam [CALC_OP_W-1:0] OP_LESS = 3'd7;  // flag d = a < b, both positive
+
+  // Registers 0 to 7, constants from 16
+  localparam [CALC_SRC_W-1:0] R0 = 5'd0;
+  localparam [CALC_SRC_W-1:0] R1 = 5'd1;
+  localparam [CALC_SRC_W-1:0] R2 = 5'd2;
+  localparam [CALC_SRC_W-1:0] R3 = 5'd3;
+  localparam [CALC_SRC_W-1:0] R4 = 5'd4;
+  localparam [CALC_SRC_W-1:0] R5 = 5'd5;
+  localparam [CALC_SRC_W-1:0] R6 = 5'd6;
+  localparam [CALC_SRC_W-1:0] R7 = 5'd7;
+  localparam [CALC_SRC_W-1:0] K_ONE = 5'd16;
+  localparam [CALC_SRC_W-1:0] K_TWO = 5'd17;
+  localparam [CALC_SRC_W-1:0] K_MU_LSB = 5'd18;
+  localparam [CALC_SRC_W-1:0] K_Q14 = 5'd19;
+  localparam [CALC_SRC_W-1:0] K_NEG_Q14 = 5'd20;
+  localparam [CALC_SRC_W-1:0] K_HALF_Q14 = 5'd21;
+  localparam [CALC_SRC_W-1:0] K_NEG_HALF_Q14 = 5'd22;
+  localparam [CALC_SRC_W-1:0] K_SIXTH_Q14 = 5'd23;
+  localparam [CALC_SRC_W-1:0] K_NEG_SIXTH_Q14 = 5'd24;
+  localparam [CALC_SRC_W-1:0] K_GAIN_SCALE = 5'd25;
+  localparam [CALC_SRC_W-1:0] K_CORR_SCALE = 5'd26;
+
+  localparam [CALC_SRC_W-1:0] R_ENERGY = R6;
+  localparam [CALC_SRC_W-1:0] R_POWER = R7;
+
+  localparam integer CALC_NUM_REGS = 8;
+  localparam integer CALC_REG_AW = 3;
+  localparam [CALC_SRC_W-1:0] CALC_CONST_BASE = 5'd16;
+
+  // Integer operands
+  localparam [CALC_SRC_W-1:0] I_CORR_RE = 5'd0;
+  localparam [CALC_SRC_W-1:0] I_CORR_IM = 5'd1;
+  localparam [CALC_SRC_W-1:0] I_U_ENERGY = 5'd2;
+  localparam [CALC_SRC_W-1:0] I_F_ENERGY = 5'd3;
+  localparam [CALC_SRC_W-1:0] I_CORR_MIN = 5'd4;
+  localparam [CALC_SRC_W-1:0] I_AG_RE = 5'd5;
+  localparam [CALC_SRC_W-1:0] I_AG_IM = 5'd6;
+  localparam [CALC_SRC_W-1:0] I_BG = 5'd7;
+  localparam [CALC_SRC_W-1:0] I_GAIN_MIN = 5'd8;
+  localparam [CALC_SRC_W-1:0] I_GAIN_MAX = 5'd9;
+  localparam [CALC_SRC_W-1:0] I_MU = 5'd10;
+  localparam [CALC_SRC_W-1:0] I_ENERGY = 5'd11;
+
+  // Integer results and flags
+  localparam [CALC_DST_W-1:0] D_TAP_M1 = 5'd0;
+  localparam [CALC_DST_W-1:0] D_TAP_0 = 5'd1;
+  localparam [CALC_DST_W-1:0] D_TAP_1 = 5'd2;
+  localparam [CALC_DST_W-1:0] D_TAP_2 = 5'd3;
+  localparam [CALC_DST_W-1:0] D_GI_RE = 5'd4;
+  localparam [CALC_DST_W-1:0] D_GI_IM = 5'd5;
+  localparam [CALC_DST_W-1:0] D_CORR_WEAK = 5'd0;
+  localparam [CALC_DST_W-1:0] D_GAIN_LOW = 5'd1;
+  localparam [CALC_DST_W-1:0] D_GAIN_HIGH = 5'd2;
+
+  localparam [CALC_SRC_W-1:0] NONE = 5'd0;
+
+  // ---------------------------------------------------------------------------
+  // Constants, binary32
+  // ---------------------------------------------------------------------------
+  // 2^34 brings |c|^2 * 65536 to the scale of the energy product, because
+  // each correlation term drops nine fraction bits.
+  function [VL_FP_W-1:0] calc_const;
+    input [CALC_SRC_W-1:0] index;
+    begin
+      case (index)
+        K_ONE:           calc_const = 32'h3F80_0000;  // 1
+        K_TWO:           calc_const = 32'h4000_0000;  // 2
+        K_MU_LSB:        calc_const = 32'h3B80_0000;  // 2^-8
+        K_Q14:           calc_const = 32'h4680_0000;  // 16384
+        K_NEG_Q14:       calc_const = 32'hC680_0000;  // -16384
+        K_HALF_Q14:      calc_const = 32'h4600_0000;  // 8192
+        K_NEG_HALF_Q14:  calc_const = 32'hC600_0000;  // -8192
+        K_SIXTH_Q14:     calc_const = 32'h452A_AAAB;  // 16384 / 6
+        K_NEG_SIXTH_Q14: calc_const = 32'hC52A_AAAB;  // -16384 / 6
+        K_GAIN_SCALE:    calc_const = 32'h4580_0000;  // 4096
+        K_CORR_SCALE:    calc_const = 32'h5080_0000;  // 2^34
+        default:         calc_const = {VL_FP_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Program store
+  // ---------------------------------------------------------------------------
+  function [CALC_INSN_W-1:0] calc_rom;
+    input [CALC_PC_W-1:0] pc;
+    begin
+      case (pc)
+        // |c|^2 * 65536 < CORR_MIN * Bu * Ef
+        6'd0:  calc_rom = {OP_FROM, I_CORR_RE, NONE, R0};
+        6'd1:  calc_rom = {OP_FROM, I_CORR_IM, NONE, R1};
+        6'd2:  calc_rom = {OP_MUL, R0, R0, R0};
+        6'd3:  calc_rom = {OP_MUL, R1, R1, R1};
+        6'd4:  calc_rom = {OP_ADD, R0, R1, R0};
+        6'd5:  calc_rom = {OP_MUL, R0, K_CORR_SCALE, R0};
+        6'd6:  calc_rom = {OP_FROM, I_U_ENERGY, NONE, R1};
+        6'd7:  calc_rom = {OP_FROM, I_F_ENERGY, NONE, R2};
+        6'd8:  calc_rom = {OP_MUL, R1, R2, R1};
+        6'd9:  calc_rom = {OP_FROM, I_CORR_MIN, NONE, R2};
+        6'd10: calc_rom = {OP_MUL, R1, R2, R1};
+        6'd11: calc_rom = {OP_LESS, R0, R1, D_CORR_WEAK};
+        6'd12: calc_rom = {OP_END, NONE, NONE, NONE};
+
+        // Lagrange taps of mu, Q2.14
+        6'd13: calc_rom = {OP_FROM, I_MU, NONE, R0};
+        6'd14: calc_rom = {OP_MUL, R0, K_MU_LSB, R0};
+        6'd15: calc_rom = {OP_ADD, R0, K_ONE, R1};
+        6'd16: calc_rom = {OP_SUB, R0, K_ONE, R2};
+        6'd17: calc_rom = {OP_SUB, R0, K_TWO, R3};
+        6'd18: calc_rom = {OP_MUL, R0, R2, R4};
+        6'd19: calc_rom = {OP_MUL, R4, R3, R4};
+        6'd20: calc_rom = {OP_MUL, R4, K_NEG_SIXTH_Q14, R4};
+        6'd21: calc_rom = {OP_TOINT, R4, NONE, D_TAP_M1};
+        6'd22: calc_rom = {OP_MUL, R1, R2, R5};
+        6'd23: calc_rom = {OP_MUL, R5, R3, R5};
+        6'd24: calc_rom = {OP_MUL, R5, K_HALF_Q14, R5};
+        6'd25: calc_rom = {OP_TOINT, R5, NONE, D_TAP_0};
+        6'd26: calc_rom = {OP_MUL, R1, R0, R6};
+        6'd27: calc_rom = {OP_MUL, R6, R3, R7};
+        6'd28: calc_rom = {OP_MUL, R7, K_NEG_HALF_Q14, R7};
+        6'd29: calc_rom = {OP_TOINT, R7, NONE, D_TAP_1};
+        6'd30: calc_rom = {OP_MUL, R6, R2, R6};
+        6'd31: calc_rom = {OP_MUL, R6, K_SIXTH_Q14, R6};
+        6'd32: calc_rom = {OP_TOINT, R6, NONE, D_TAP_2};
+        6'd33: calc_rom = {OP_END, NONE, NONE, NONE};
+
+        // gi = Bg * conj(Ag) / |Ag|^2, then |Ag| * 64 against GAIN_MIN and
+        // GAIN_MAX times Bg, squared
+        6'd34: calc_rom = {OP_FROM, I_AG_RE, NONE, R0};
+        6'd35: calc_rom = {OP_FROM, I_AG_IM, NONE, R1};
+        6'd36: calc_rom = {OP_FROM, I_BG, NONE, R2};
+        6'd37: calc_rom = {OP_MUL, R0, R0, R3};
+        6'd38: calc_rom = {OP_MUL, R1, R1, R4};
+        6'd39: calc_rom = {OP_ADD, R3, R4, R3};
+        6'd40: calc_rom = {OP_RECIP, R3, NONE, R4};
+        6'd41: calc_rom = {OP_MUL, R4, R2, R4};
+        6'd42: calc_rom = {OP_MUL, R4, K_Q14, R5};
+        6'd43: calc_rom = {OP_MUL, R5, R0, R5};
+        6'd44: calc_rom = {OP_TOINT, R5, NONE, D_GI_RE};
+        6'd45: calc_rom = {OP_MUL, R4, K_NEG_Q14, R5};
+        6'd46: calc_rom = {OP_MUL, R5, R1, R5};
+        6'd47: calc_rom = {OP_TOINT, R5, NONE, D_GI_IM};
+        6'd48: calc_rom = {OP_MUL, R2, R2, R2};
+        6'd49: calc_rom = {OP_MUL, R3, K_GAIN_SCALE, R3};
+        6'd50: calc_rom = {OP_FROM, I_GAIN_MIN, NONE, R5};
+        6'd51: calc_rom = {OP_MUL, R5, R5, R5};
+        6'd52: calc_rom = {OP_MUL, R5, R2, R5};
+        6'd53: calc_rom = {OP_LESS, R3, R5, D_GAIN_LOW};
+        6'd54: calc_rom = {OP_FROM, I_GAIN_MAX, NONE, R6};
+        6'd55: calc_rom = {OP_MUL, R6, R6, R6};
+        6'd56: calc_rom = {OP_MUL, R6, R2, R6};
+        6'd57: calc_rom = {OP_LESS, R6, R3, D_GAIN_HIGH};
+        6'd58: calc_rom = {OP_END, NONE, NONE, NONE};
+
+        // E and P, exact integers to binary32
+        6'd59:   calc_rom = {OP_FROM, I_ENERGY, NONE, R_ENERGY};
+        6'd60:   calc_rom = {OP_FROM, I_BG, NONE, R_POWER};
+        6'd61:   calc_rom = {OP_END, NONE, NONE, NONE};
+        default: calc_rom = {OP_END, NONE, NONE, NONE};
+      endcase
+    end
+  endfunction
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+  localparam integer CALC_STATE_W = 2;
+  localparam [CALC_STATE_W-1:0] CALC_IDLE = 2'd0;
+  localparam [CALC_STATE_W-1:0] CALC_ISSUE = 2'd1;
+  localparam [CALC_STATE_W-1:0] CALC_WAIT = 2'd2;
+
+  localparam integer CALC_WAIT_W = 5;
+  localparam integer CALC_INT_W = 48;
+  localparam integer CALC_OUT_W = 16;
+  localparam integer CALC_NUM_TAPS = 4;
+
+  reg  [CALC_STATE_W-1:0] calc_state;
+  reg  [   CALC_PC_W-1:0] calc_pc;
+  reg  [ CALC_WAIT_W-1:0] calc_wait;
+  reg  [   CALC_OP_W-1:0] calc_op;
+  reg  [  CALC_DST_W-1:0] calc_dst;
+
+  wire [ CALC_INSN_W-1:0] calc_insn;
+  wire [   CALC_OP_W-1:0] calc_insn_op;
+  wire [  CALC_SRC_W-1:0] calc_insn_a;
+  wire [  CALC_SRC_W-1:0] calc_insn_b;
+  wire [  CALC_DST_W-1:0] calc_insn_d;
+  wire                    calc_write;
+
+  assign calc_insn = calc_rom(calc_pc);
+  assign {calc_insn_op, calc_insn_a, calc_insn_b, calc_insn_d} = calc_insn;
+  assign calc_write = (calc_state == CALC_WAIT) && (calc_wait == {CALC_WAIT_W{1'b0}});
+
+  function [CALC_WAIT_W-1:0] calc_latency;
+    input [CALC_OP_W-1:0] op;
+    begin
+      case (op)
+        OP_FROM:        calc_latency = VL_FP_CVT_LAT[CALC_WAIT_W-1:0];
+        OP_MUL:         calc_latency = VL_FP_MUL_LAT[CALC_WAIT_W-1:0];
+        OP_ADD, OP_SUB: calc_latency = VL_FP_ADD_LAT[CALC_WAIT_W-1:0];
+        OP_RECIP:       calc_latency = VL_FP_RECIP_LAT[CALC_WAIT_W-1:0];
+        OP_TOINT:       calc_latency = VL_FP_INT_LAT[CALC_WAIT_W-1:0];
+        default:        calc_latency = {CALC_WAIT_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calc_state <= CALC_IDLE;
+      calc_pc    <= {CALC_PC_W{1'b0}};
+      calc_wait  <= {CALC_WAIT_W{1'b0}};
+      calc_op    <= OP_END;
+      calc_dst   <= {CALC_DST_W{1'b0}};
+      calc_done  <= 1'b0;
+    end else begin
+      calc_done <= 1'b0;
+      case (calc_state)
+        CALC_IDLE: begin
+          if (calc_start) begin
+            calc_state <= CALC_ISSUE;
+            case (calc_prog)
+              CALC_PROG_CORR:  calc_pc <= CALC_ENTRY_CORR;
+              CALC_PROG_TAPS:  calc_pc <= CALC_ENTRY_TAPS;
+              CALC_PROG_GAIN:  calc_pc <= CALC_ENTRY_GAIN;
+              CALC_PROG_POWER: calc_pc <= CALC_ENTRY_POWER;
+              default:         calc_pc <= CALC_ENTRY_POWER;
+            endcase
+          end
+        end
+        CALC_ISSUE: begin
+          if (calc_insn_op == OP_END) begin
+            calc_state <= CALC_IDLE;
+            calc_done  <= 1'b1;
+          end else begin
+            calc_state <= CALC_WAIT;
+            calc_op    <= calc_insn_op;
+            calc_dst   <= calc_insn_d;
+            calc_wait  <= calc_latency(calc_insn_op);
+          end
+        end
+        CALC_WAIT: begin
+          if (calc_write) begin
+            calc_state <= CALC_ISSUE;
+            calc_pc    <= calc_pc + 1'b1;
+          end else begin
+            calc_wait <= calc_wait - 1'b1;
+          end
+        end
+        default: begin
+          calc_state <= CALC_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Operands
+  // ===========================================================================
+  reg [   VL_FP_W-1:0] calc_reg      [0:CALC_NUM_REGS-1];
+  reg [   VL_FP_W-1:0] calc_opnd_a;
+  reg [   VL_FP_W-1:0] calc_opnd_b;
+  reg                  calc_opnd_sub;
+  reg [CALC_INT_W-1:0] calc_opnd_int;
+
+  function [VL_FP_W-1:0] calc_read;
+    input [CALC_SRC_W-1:0] index;
+    begin
+      if (index < CALC_CONST_BASE) calc_read = calc_reg[index[CALC_REG_AW-1:0]];
+      else calc_read = calc_const(index);
+    end
+  endfunction
+
+  function [CALC_INT_W-1:0] calc_int_operand;
+    input [CALC_SRC_W-1:0] index;
+    begin
+      case (index)
+        I_CORR_RE:  calc_int_operand = {{(CALC_INT_W - 32) {calc_corr_re[31]}}, calc_corr_re};
+        I_CORR_IM:  calc_int_operand = {{(CALC_INT_W - 32) {calc_corr_im[31]}}, calc_corr_im};
+        I_U_ENERGY: calc_int_operand = calc_u_energy;
+        I_F_ENERGY: calc_int_operand = calc_f_energy;
+        I_CORR_MIN: calc_int_operand = {{(CALC_INT_W - 16) {1'b0}}, calc_corr_min};
+        I_AG_RE:    calc_int_operand = calc_ag_re;
+        I_AG_IM:    calc_int_operand = calc_ag_im;
+        I_BG:       calc_int_operand = calc_bg;
+        I_GAIN_MIN: calc_int_operand = {{(CALC_INT_W - 8) {1'b0}}, calc_gain_min};
+        I_GAIN_MAX: calc_int_operand = {{(CALC_INT_W - 8) {1'b0}}, calc_gain_max};
+        I_MU:       calc_int_operand = {{(CALC_INT_W - 8) {1'b0}}, calc_mu};
+        I_ENERGY:   calc_int_operand = calc_energy;
+        default:    calc_int_operand = {CALC_INT_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  // Operands are held for the whole wait, which keeps each unit's input steady
+  always @(posedge clk) begin
+    if (calc_state == CALC_ISSUE) begin
+      calc_opnd_a   <= calc_read(calc_insn_a);
+      calc_opnd_b   <= calc_read(calc_insn_b);
+      calc_opnd_sub <= (calc_insn_op == OP_SUB);
+      calc_opnd_int <= calc_int_operand(calc_insn_a);
+    end
+  end
+
+  // ===========================================================================
+  // Floating-point units
+  // ===========================================================================
+  wire [   VL_FP_W-1:0] calc_mul_y;
+  wire [   VL_FP_W-1:0] calc_add_y;
+  wire [   VL_FP_W-1:0] calc_cvt_y;
+  wire [   VL_FP_W-1:0] calc_recip_y;
+  wire [CALC_OUT_W-1:0] calc_int_y;
+
+  vl_fp_mul u_mul (
+      .clk (clk),
+      .fp_a(calc_opnd_a),
+      .fp_b(calc_opnd_b),
+      .fp_y(calc_mul_y)
+  );
+
+  vl_fp_add u_add (
+      .clk   (clk),
+      .fp_a  (calc_opnd_a),
+      .fp_b  (calc_opnd_b),
+      .fp_sub(calc_opnd_sub),
+      .fp_y  (calc_add_y)
+  );
+
+  vl_fp_from_int u_from_int (
+      .clk   (clk),
+      .fp_int(calc_opnd_int),
+      .fp_y  (calc_cvt_y)
+  );
+
+  vl_fp_to_int u_to_int (
+      .clk   (clk),
+      .fp_a  (calc_opnd_a),
+      .fp_int(calc_int_y)
+  );
+
+  vl_fp_recip u_recip (
+      .clk (clk),
+      .fp_a(calc_opnd_a),
+      .fp_y(calc_recip_y)
+  );
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (calc_write) begin
+      case (calc_op)
+        OP_FROM:        calc_reg[calc_dst[CALC_REG_AW-1:0]] <= calc_cvt_y;
+        OP_MUL:         calc_reg[calc_dst[CALC_REG_AW-1:0]] <= calc_mul_y;
+        OP_ADD, OP_SUB: calc_reg[calc_dst[CALC_REG_AW-1:0]] <= calc_add_y;
+        OP_RECIP:       calc_reg[calc_dst[CALC_REG_AW-1:0]] <= calc_recip_y;
+        default:        ;
+      endcase
+    end
+  end
+
+  // Positive binary32 codes order like integers, which the compare relies on
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calc_taps      <= {CALC_NUM_TAPS * CALC_OUT_W{1'b0}};
+      calc_gi_re     <= {CALC_OUT_W{1'b0}};
+      calc_gi_im     <= {CALC_OUT_W{1'b0}};
+      calc_corr_weak <= 1'b0;
+      calc_gain_low  <= 1'b0;
+      calc_gain_high <= 1'b0;
+    end else if (calc_write && (calc_op == OP_TOINT)) begin
+      case (calc_dst)
+        D_TAP_M1: calc_taps[0*CALC_OUT_W+:CALC_OUT_W] <= calc_int_y;
+        D_TAP_0:  calc_taps[1*CALC_OUT_W+:CALC_OUT_W] <= calc_int_y;
+        D_TAP_1:  calc_taps[2*CALC_OUT_W+:CALC_OUT_W] <= calc_int_y;
+        D_TAP_2:  calc_taps[3*CALC_OUT_W+:CALC_OUT_W] <= calc_int_y;
+        D_GI_RE:  calc_gi_re <= calc_int_y;
+        D_GI_IM:  calc_gi_im <= calc_int_y;
+        default:  ;
+      endcase
+    end else if (calc_write && (calc_op == OP_LESS)) begin
+      case (calc_dst)
+        D_CORR_WEAK: calc_corr_weak <= (calc_opnd_a[VL_FP_W-2:0] < calc_opnd_b[VL_FP_W-2:0]);
+        D_GAIN_LOW:  calc_gain_low <= (calc_opnd_a[VL_FP_W-2:0] < calc_opnd_b[VL_FP_W-2:0]);
+        D_GAIN_HIGH: calc_gain_high <= (calc_opnd_a[VL_FP_W-2:0] < calc_opnd_b[VL_FP_W-2:0]);
+        default:     ;
+      endcase
+    end
+  end
+
+  assign calc_energy_fp = calc_reg[R_ENERGY[CALC_REG_AW-1:0]];
+  assign calc_power_fp  = calc_reg[R_POWER[CALC_REG_AW-1:0]];
+
+endmodule
