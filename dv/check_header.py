@@ -71,6 +71,21 @@ def field_value(word, mask):
     return (word & mask) >> shift
 
 
+def field_layout(c_header):
+    """Every C field shift must name the lowest bit of its mask."""
+    differences = []
+    for name, shift in sorted(c_header.items()):
+        if not name.endswith("_SHIFT") or shift is None:
+            continue
+        mask = c_header.get(name[: -len("_SHIFT")] + "_MASK")
+        if not mask:
+            continue
+        lowest = (mask & -mask).bit_length() - 1
+        if lowest != shift:
+            differences.append(f"{name}: {shift}, but its mask starts at bit {lowest}")
+    return differences
+
+
 def compare(verilog, c_header):
     differences = []
     for name, value in sorted(verilog.items()):
@@ -110,7 +125,7 @@ def main():
         print("check_header: no definitions found")
         return 1
 
-    differences = compare(verilog, c_header)
+    differences = compare(verilog, c_header) + field_layout(c_header)
     for line in differences:
         print(line)
     print(f"check_header: {len(verilog)} values compared, {len(differences)} differences")

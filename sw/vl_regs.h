@@ -30,6 +30,10 @@
 #define VL_ADDR_ADP_STAT        0x054u
 #define VL_ADDR_ADP_EREF        0x058u
 #define VL_ADDR_ADP_ETRIAL      0x05Cu
+#define VL_ADDR_ADP_GINV        0x060u
+#define VL_ADDR_ADP_PREF        0x064u
+#define VL_ADDR_ADP_PTRIAL      0x068u
+#define VL_ADDR_ADP_DELAY       0x06Cu
 
 #define VL_ID_VALUE             0x564C4450u
 
@@ -90,13 +94,14 @@
 #define VL_SHARE_EVM_MASK       0xFFFF0000u
 
 /* ----------------------------------------------------------------------------
- * Coefficient and capture windows
+ * Coefficient, capture and step windows
  * ----------------------------------------------------------------------------
  */
 #define VL_ADDR_COEF_BANK0      0x400u
 #define VL_ADDR_COEF_BANK1      0x600u
 #define VL_ADDR_CAP_ADDR        0x800u
 #define VL_ADDR_CAP_DATA        0x804u
+#define VL_ADDR_STEP_BASE       0x900u
 
 /* coefficient a[k][m] of bank b, k from 1 */
 #define VL_ADDR_COEF(bank, k, m) \
@@ -114,6 +119,10 @@
 #define VL_CAPMEM_RAW           1u
 #define VL_CAPMEM_ALIGNED       2u
 
+/* step delta[p] as binary32, p = (k-1)*DPD_MEMORY + m */
+#define VL_ADDR_STEP_RE(p)      (VL_ADDR_STEP_BASE + 8u * (p))
+#define VL_ADDR_STEP_IM(p)      (VL_ADDR_STEP_BASE + 8u * (p) + 4u)
+
 /* ----------------------------------------------------------------------------
  * CTRL and CMD
  * ----------------------------------------------------------------------------
@@ -124,6 +133,7 @@
 #define VL_CTRL_LIM_EN          3u
 #define VL_CTRL_ADAPT_EN        4u
 #define VL_CTRL_ADAPT_CONT      5u
+#define VL_CTRL_STEP_ONLY       6u
 #define VL_CTRL_RESET           0x00000001u
 
 #define VL_CMD_COMMIT           0u
@@ -166,6 +176,15 @@
 #define VL_HOST_LOADED_MASK     0x00000300u
 #define VL_ENGINE_MASK          0x0000F000u
 #define VL_ENGINE_IDLE          0u
+#define VL_ENGINE_WAIT          1u
+#define VL_ENGINE_CAPTURE       2u
+#define VL_ENGINE_ALIGN         3u
+#define VL_ENGINE_GRAM          4u
+#define VL_ENGINE_SOLVE         5u
+#define VL_ENGINE_WRITE         6u
+#define VL_ENGINE_REF           7u
+#define VL_ENGINE_EVAL          8u
+#define VL_ENGINE_JUDGE         9u
 
 /* ----------------------------------------------------------------------------
  * Fields of the other global registers
@@ -230,6 +249,22 @@
 #define VL_TRIAL_REASON_MASK    0x000000F0u
 #define VL_ITERATIONS_SHIFT     8u
 #define VL_ITERATIONS_MASK      0x0000FF00u
+#define VL_HALVINGS_SHIFT       16u
+#define VL_HALVINGS_MASK        0x000F0000u
+
+/* ADP_STAT reject reasons */
+#define VL_REASON_CLIP          1u
+#define VL_REASON_GAP           2u
+#define VL_REASON_UFLOW         3u
+#define VL_REASON_BYPASS        4u
+#define VL_REASON_CORR          5u
+#define VL_REASON_GAIN          6u
+
+/* ADP_GINV, Q2.14 each, and ADP_DELAY, signed Q8.8 */
+#define VL_GINV_RE_MASK         0x0000FFFFu
+#define VL_GINV_IM_SHIFT        16u
+#define VL_GINV_IM_MASK         0xFFFF0000u
+#define VL_DELAY_MASK           0x0000FFFFu
 
 /* ----------------------------------------------------------------------------
  * Reset values

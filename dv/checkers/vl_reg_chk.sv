@@ -9,6 +9,7 @@ module vl_reg_chk #(
     input logic                       psel,
     input logic                       penable,
     input logic                       pwrite,
+    input logic [               11:0] paddr,
     input logic                       pready,
     input logic [               31:0] prdata,
     input logic                       pslverr,
@@ -18,6 +19,7 @@ module vl_reg_chk #(
     input logic                       reg_lim_en,
     input logic                       reg_adapt_en,
     input logic                       reg_adapt_cont,
+    input logic                       reg_step_only,
     input logic [                4:0] reg_frame_log2,
     input logic [               15:0] reg_threshold,
     input logic [                3:0] reg_window,
@@ -47,14 +49,21 @@ module vl_reg_chk #(
     input logic                       seq_commit_apply,
     input logic                       seq_commit_pending,
     input logic                       seq_swap_ok,
-    input logic [                1:0] seq_coef_wr_ok
+    input logic [                1:0] seq_coef_wr_ok,
+    input logic [                3:0] seq_engine_state,
+    input logic                       reg_cap_rd_en,
+    input logic [               15:0] reg_cap_rd_index,
+    input logic                       reg_cap_wait,
+    input logic                       reg_in_step
 );
 
   `include "vl_defs.vh"
   `include "vl_regmap.vh"
 
   localparam int CHK_CAR_W = VL_FREQ_W + VL_CLASS_W + VL_BUDGET_W + 1;
-  localparam int CHK_CTRL_BITS = 6;
+  localparam int CHK_CTRL_BITS = 7;
+  localparam int CHK_CAP_MAX_WAIT = 4;
+  localparam logic [9:0] CHK_CAP_DATA_WORD = VL_ADDR_CAP_DATA[11:2];
   localparam int CHK_FRAME_W = 5;
   localparam int CHK_WORD_W = 32;
   localparam int CHK_WORD_REGS = 6;
@@ -77,6 +86,7 @@ module vl_reg_chk #(
     reg_lim_en,
     reg_adapt_en,
     reg_adapt_cont,
+    reg_step_only,
     reg_frame_log2,
     reg_threshold,
     reg_window,
@@ -98,12 +108,15 @@ module vl_reg_chk #(
   // Previous cycle
   // ---------------------------------------------------------------------------
   logic chk_first_prev;
+  logic chk_wait_prev;
+  logic chk_step_read_ok;
   logic [NUM_CARRIERS*CHK_CAR_W-1:0] chk_shadow_prev;
   logic [NUM_CARRIERS*CHK_CAR_W-1:0] chk_active_prev;
   logic [CHK_GLOBAL_W-1:0] chk_global_prev;
 
   always_ff @(posedge clk) begin
-    chk_first_prev  <= chk_access && !pready;
+    chk_first_prev  <= chk_access && !pready && !reg_cap_wait;
+    chk_wait_prev   <= chk_access && !pready && reg_cap_wait;
     chk_shadow_prev <= chk_shadow;
     chk_active_prev <= chk_active;
     chk_global_prev <= chk_global;
@@ -122,12 +135,14 @@ module vl_reg_chk #(
   // APB handshake
   // ---------------------------------------------------------------------------
   a_first_access_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_access && !pready |=> pready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_access && !pready && !reg_cap_wait |=> pready)
   else $error("pready missing in the second access cycle");
 
   a_ready_in_second_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> chk_access && chk_first_prev)
-  else $error("pready outside the second access cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready |-> chk_access && (chk_first_prev || chk_wait_prev))
+  else $error("pready outside the second access cycle or a capture read");
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
@@ -187,6 +202,48 @@ module vl_reg_chk #(
   a_swap_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_swap |-> seq_swap_ok)
   else $error("swap issued while not allowed");
+
+  // ---------------------------------------------------------------------------
+  // Capture and step windows
+  // ---------------------------------------------------------------------------
+  wire chk_cap_data = paddr[11:2] == CHK_CAP_DATA_WORD;
+
+  a_cap_read_at_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_cap_rd_en |-> psel && !penable && !pwrite && chk_cap_data &&
+      seq_engine_state == VL_ENGINE_IDLE)
+  else $error("capture read issued outside the setup of an idle-engine CAP_DATA read");
+
+  a_cap_read_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_cap_rd_en |-> ##[2:CHK_CAP_MAX_WAIT+1] pready)
+  else $error("CAP_DATA read took more than four wait states");
+
+  a_cap_read_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_cap_wait && pready |-> !pslverr)
+  else $error("issued capture read completed with an error");
+
+  a_cap_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_access && !pready && chk_cap_data && !pwrite && !reg_cap_wait |=> pslverr)
+  else $error("CAP_DATA read refused at setup completed without an error");
+
+  a_cap_index_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_cap_wait && pready |=> reg_cap_rd_index == $past(
+      reg_cap_rd_index
+  ) + 1'b1)
+  else $error("capture index did not advance after a CAP_DATA read");
+
+  always_ff @(posedge clk) begin
+    chk_step_read_ok <= chk_access && !pready && !pwrite && reg_in_step &&
+        seq_engine_state == VL_ENGINE_IDLE;
+  end
+
+  a_step_read_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && !pwrite && !pslverr && reg_in_step |-> chk_step_read_ok)
+  else $error("step window read accepted while the engine was busy");
 
   // ---------------------------------------------------------------------------
   // Clamped fields

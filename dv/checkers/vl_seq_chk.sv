@@ -1,11 +1,13 @@
 // ============================================================================
-// vl_seq_chk.sv : bound assertions for frames, banks, status and counters
+// vl_seq_chk.sv : bound assertions for frames, banks, adaptation and status
 // ============================================================================
 module vl_seq_chk (
     input logic             clk,
     input logic             rst_n,
     input logic [      4:0] reg_frame_log2,
     input logic             reg_adapt_en,
+    input logic             reg_dpd_bypass,
+    input logic [     31:0] reg_adp_cfg,
     input logic             reg_cmd_commit,
     input logic             reg_cmd_swap,
     input logic [     13:0] reg_status_clr,
@@ -13,26 +15,138 @@ module vl_seq_chk (
     input logic [     13:0] reg_irq_en,
     input logic             reg_coef_wr_en,
     input logic             reg_coef_wr_bank,
+    input logic             cap_busy,
+    input logic             cap_done,
+    input logic             cap_reject,
+    input logic             nwt_busy,
+    input logic             nwt_coef_wr_en,
+    input logic             nwt_coef_wr_bank,
+    input logic             seq_cap_start,
+    input logic             seq_nwt_start,
+    input logic             seq_nwt_bank,
+    input logic [      3:0] seq_step_halvings,
     input logic             seq_frame_start,
     input logic             seq_synth_req,
     input logic             seq_commit_apply,
     input logic             seq_commit_pending,
+    input logic             seq_cfr_hold,
     input logic             seq_coef_bank,
     input logic             seq_coef_committed,
+    input logic             seq_trial,
     input logic [      1:0] seq_host_loaded,
     input logic             seq_swap_ok,
     input logic [      1:0] seq_coef_wr_ok,
+    input logic [      3:0] seq_engine_state,
+    input logic [     31:0] seq_eref,
+    input logic [     31:0] seq_etrial,
+    input logic [     31:0] seq_pref,
+    input logic [     31:0] seq_ptrial,
     input logic [     13:0] seq_status,
     input logic [14*32-1:0] seq_cnt,
     input logic             seq_irq,
     input logic [     13:0] seq_status_set,
-    input logic [     19:0] seq_frame_cnt
+    input logic [     19:0] seq_frame_cnt,
+    input logic             seq_trial_swap,
+    input logic             seq_trial_accept,
+    input logic             seq_trial_restore,
+    input logic             seq_freeze_rollback,
+    input logic             seq_host_swap,
+    input logic             seq_ev_rollback,
+    input logic [      1:0] seq_cap_kind,
+    input logic             seq_drain
 );
 
   `include "vl_defs.vh"
   `include "vl_regmap.vh"
 
   localparam int CHK_COUNT_W = VL_CNT_W - 1;
+  localparam int CHK_HALVE_MAX = 8;
+  localparam int CHK_ENGINE_LAST = 9;
+  localparam logic [1:0] CHK_KIND_REF = 2'd1;
+  localparam logic [1:0] CHK_KIND_EVAL = 2'd2;
+
+  // ---------------------------------------------------------------------------
+  // Binary32 reference arithmetic, round to nearest even, flush to zero
+  // ---------------------------------------------------------------------------
+  // The result is mag * 2^(biased - 127), rounded.
+  function automatic logic [31:0] chk_fp_round(input logic sign, input int biased,
+                                               input logic [63:0] mag);
+    int lead;
+    logic [63:0] norm;
+    logic [24:0] kept;
+    logic guard;
+    logic sticky;
+    if (mag == '0) return 32'h0;
+    lead = 63;
+    while (!mag[lead]) lead--;
+    norm   = mag << (63 - lead);
+    biased = biased + lead;
+    kept   = {1'b0, norm[63:40]};
+    guard  = norm[39];
+    sticky = |norm[38:0];
+    if (guard && (sticky || kept[0])) kept = kept + 1'b1;
+    if (kept[24]) begin
+      kept = kept >> 1;
+      biased++;
+    end
+    if (biased >= 255) return {sign, 8'hFF, 23'h0};
+    if (biased <= 0) return {sign, 31'h0};
+    return {sign, biased[7:0], kept[22:0]};
+  endfunction
+
+  function automatic logic [31:0] chk_fp_mul(input logic [31:0] a, input logic [31:0] b);
+    logic sign = a[31] ^ b[31];
+    logic [63:0] product;
+    if (a[30:23] == 0 || b[30:23] == 0) return {sign, 31'h0};
+    product = {40'h0, 1'b1, a[22:0]} * {40'h0, 1'b1, b[22:0]};
+    return chk_fp_round(sign, int'(a[30:23]) + int'(b[30:23]) - 127 - 46, product);
+  endfunction
+
+  // Significands sit at [62:39], so a sum cannot carry out and 39 guard bits
+  // remain below the last place.
+  function automatic logic [31:0] chk_fp_sub(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] greater;
+    logic [31:0] lesser;
+    logic [63:0] greater_mag;
+    logic [63:0] lesser_mag;
+    logic [63:0] lost;
+    logic sticky;
+    int shift;
+    b[31] = ~b[31];
+    if (a[30:23] == 0) a = {a[31], 31'h0};
+    if (b[30:23] == 0) b = {b[31], 31'h0};
+    if (a[30:0] == 0) return b[30:0] == 0 ? 32'h0 : b;
+    if (b[30:0] == 0) return a;
+    if (a[30:0] >= b[30:0]) begin
+      greater = a;
+      lesser  = b;
+    end else begin
+      greater = b;
+      lesser  = a;
+    end
+    shift = int'(greater[30:23]) - int'(lesser[30:23]);
+    greater_mag = {2'b01, greater[22:0], 39'h0};
+    lesser_mag = {2'b01, lesser[22:0], 39'h0};
+    if (shift > 62) begin
+      sticky = 1'b1;
+      lesser_mag = '0;
+    end else begin
+      lost = lesser_mag << (64 - shift);
+      sticky = (shift != 0) && (lost != '0);
+      lesser_mag = lesser_mag >> shift;
+    end
+    if (greater[31] == lesser[31]) greater_mag = greater_mag + lesser_mag;
+    else if (sticky) greater_mag = greater_mag - lesser_mag - 1'b1;
+    else greater_mag = greater_mag - lesser_mag;
+    greater_mag[0] = greater_mag[0] | sticky;
+    return chk_fp_round(greater[31], int'(greater[30:23]) - 62, greater_mag);
+  endfunction
+
+  function automatic bit chk_fp_greater(input logic [31:0] a, input logic [31:0] b);
+    if (a[30:0] == 0 && b[30:0] == 0) return 1'b0;
+    if (a[31] != b[31]) return !a[31];
+    return a[31] ? (a[30:0] < b[30:0]) : (a[30:0] > b[30:0]);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Reference slot number
@@ -62,6 +176,7 @@ module vl_seq_chk (
   logic                     chk_commit_prev;
   logic                     chk_bank_prev;
   logic                     chk_committed_prev;
+  logic                     chk_nwt_bank_prev;
   logic                     chk_wr_bank_prev;
   logic [VL_NUM_STATUS-1:0] chk_irq_en_prev;
 
@@ -69,6 +184,7 @@ module vl_seq_chk (
     chk_commit_prev    <= reg_cmd_commit;
     chk_bank_prev      <= seq_coef_bank;
     chk_committed_prev <= seq_coef_committed;
+    chk_nwt_bank_prev  <= seq_nwt_bank;
     chk_wr_bank_prev   <= reg_coef_wr_bank;
     chk_irq_en_prev    <= reg_irq_en;
   end
@@ -105,21 +221,64 @@ module vl_seq_chk (
   else $error("synthesis requested without a commit command");
 
   // ---------------------------------------------------------------------------
-  // Coefficient banks
+  // Bank ownership
   // ---------------------------------------------------------------------------
-  a_bank_on_swap_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !reg_cmd_swap |=> seq_coef_bank == chk_bank_prev && seq_coef_committed == chk_committed_prev)
-  else $error("coefficient bank changed without an accepted swap");
+  wire chk_rollback = seq_freeze_rollback || seq_trial_restore;
+  wire chk_mode_change = !reg_adapt_en || reg_dpd_bypass || reg_cmd_commit ||
+      (seq_commit_pending && !seq_commit_apply);
 
-  a_swap_installs_idle :
+  a_active_changes_by_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_cmd_swap |=> seq_coef_bank != chk_bank_prev && seq_coef_committed == seq_coef_bank)
-  else $error("swap did not make the idle bank active and committed");
+      !(chk_rollback || seq_trial_swap || seq_host_swap) |=> seq_coef_bank == chk_bank_prev)
+  else $error("active bank changed without a swap or a rollback");
 
-  a_swap_when_allowed :
+  a_committed_changes_by_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(seq_trial_accept || seq_host_swap) |=> seq_coef_committed == chk_committed_prev)
+  else $error("committed bank changed without an accept or a host swap");
+
+  a_rollback_restores :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_rollback |=> !seq_trial && seq_coef_bank == seq_coef_committed &&
+      seq_coef_committed == chk_committed_prev)
+  else $error("rollback did not restore the committed set");
+
+  a_accept_commits_trial :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_trial_accept && !chk_rollback |=> !seq_trial && seq_coef_bank == chk_bank_prev &&
+      seq_coef_committed == chk_bank_prev)
+  else $error("accept did not make the trial bank committed");
+
+  a_trial_swap_installs_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_trial_swap && !chk_rollback && !seq_trial_accept |=> seq_trial &&
+      seq_coef_bank == chk_nwt_bank_prev && seq_coef_bank != seq_coef_committed)
+  else $error("trial swap did not make the candidate bank active");
+
+  a_host_swap_installs_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_host_swap |=> seq_coef_bank != chk_bank_prev && seq_coef_committed == seq_coef_bank)
+  else $error("host swap did not make the idle bank active and committed");
+
+  a_host_swap_when_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_swap |-> seq_swap_ok)
-  else $error("swap taken while not allowed");
+  else $error("host swap taken while not allowed");
+
+  a_host_swap_loses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_host_swap |-> reg_cmd_swap && !chk_rollback && !seq_trial_accept && !seq_trial_swap)
+  else $error("host swap applied together with an engine bank request");
+
+  a_no_write_to_live_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nwt_coef_wr_en |-> nwt_coef_wr_bank != seq_coef_committed && nwt_coef_wr_bank == seq_nwt_bank &&
+      !(seq_trial && nwt_coef_wr_bank == seq_coef_bank))
+  else $error("engine wrote the committed or the trial bank");
+
+  a_no_host_write_to_live_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_coef_wr_en |-> reg_coef_wr_bank != seq_coef_committed && reg_coef_wr_bank != seq_coef_bank)
+  else $error("host wrote the active or committed bank");
 
   a_write_ok_excludes_live :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -128,13 +287,155 @@ module vl_seq_chk (
 
   a_adapt_locks_host :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_adapt_en |-> seq_coef_wr_ok == '0 && !seq_swap_ok)
-  else $error("host write or swap allowed with ADAPT_EN set");
+      reg_adapt_en || seq_engine_state != VL_ENGINE_IDLE |-> seq_coef_wr_ok == '0 && !seq_swap_ok)
+  else $error("host write or swap allowed with ADAPT_EN set or the engine busy");
 
   a_host_loaded_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_coef_wr_en |=> seq_host_loaded[chk_wr_bank_prev])
+      reg_coef_wr_en && !nwt_coef_wr_en |=> seq_host_loaded[chk_wr_bank_prev])
   else $error("host-loaded flag not set by a host write");
+
+  a_host_loaded_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) nwt_coef_wr_en |=> !seq_host_loaded[$past(
+      nwt_coef_wr_bank
+  )])
+  else $error("host-loaded flag kept after an engine write");
+
+  // ---------------------------------------------------------------------------
+  // Trials and mode changes
+  // ---------------------------------------------------------------------------
+  a_idle_without_trial :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_engine_state == VL_ENGINE_IDLE |-> !seq_trial)
+  else $error("engine idle with a trial active");
+
+  a_freeze_rollback_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_freeze_rollback |-> seq_trial && chk_mode_change)
+  else $error("freeze rollback without a trial or a mode change");
+
+  a_mode_change_ends_trial :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_trial && chk_mode_change |-> seq_freeze_rollback)
+  else $error("trial kept through a mode change");
+
+  a_trial_swap_after_reference :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_trial_swap |-> seq_engine_state == VL_ENGINE_REF && cap_done && !seq_drain && !seq_trial)
+  else $error("trial swap outside the end of a reference capture");
+
+  a_restore_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_trial_restore |-> seq_trial && !seq_drain && (seq_engine_state == VL_ENGINE_JUDGE ||
+      (seq_engine_state == VL_ENGINE_EVAL && cap_reject)))
+  else $error("trial restored outside a judgement or a failed evaluation");
+
+  a_accept_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_trial_accept |-> seq_trial && !seq_drain && seq_engine_state == VL_ENGINE_JUDGE)
+  else $error("trial accepted outside a judgement");
+
+  a_hold_in_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cfr_hold |-> seq_trial || seq_engine_state == VL_ENGINE_REF ||
+      seq_engine_state == VL_ENGINE_EVAL ||
+      (seq_engine_state == VL_ENGINE_WAIT && seq_cap_kind == CHK_KIND_REF))
+  else $error("CFR hold outside an evaluation pair");
+
+  a_hold_through_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seq_engine_state == VL_ENGINE_REF || seq_engine_state == VL_ENGINE_EVAL) && !seq_drain
+      |-> seq_cfr_hold)
+  else $error("CFR hold released during a reference or evaluation capture");
+
+  a_halvings_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(seq_step_halvings) <= CHK_HALVE_MAX)
+  else $error("step halvings above eight");
+
+  a_engine_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(seq_engine_state) <= CHK_ENGINE_LAST)
+  else $error("engine state outside the defined values");
+
+  // ---------------------------------------------------------------------------
+  // Capture and step starts
+  // ---------------------------------------------------------------------------
+  // Bit n holds seq_frame_start of n + 1 cycles ago.
+  logic [VL_CAP_LEAD+1:0] chk_frame_hist;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_frame_hist <= '0;
+    else chk_frame_hist <= {chk_frame_hist[VL_CAP_LEAD:0], seq_frame_start};
+  end
+
+  a_capture_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cap_start |-> chk_frame_hist[VL_CAP_LEAD+1])
+  else $error("capture start not 401 cycles after a frame start edge");
+
+  a_capture_unit_free :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cap_start |-> !cap_busy)
+  else $error("capture started while the capture unit is busy");
+
+  a_capture_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cap_start |-> (seq_cap_kind == CHK_KIND_EVAL) == seq_trial)
+  else $error("evaluation capture without a trial, or another capture with one");
+
+  a_step_units_free :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_nwt_start |-> !cap_busy && !nwt_busy)
+  else $error("Newton step started while a unit is busy");
+
+  a_step_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_nwt_start |-> seq_nwt_bank != seq_coef_committed && !seq_trial)
+  else $error("Newton step aimed at the committed bank or started during a trial");
+
+  // ---------------------------------------------------------------------------
+  // Judgement against binary32 reference arithmetic
+  // ---------------------------------------------------------------------------
+  logic [15:0] chk_margin;
+  logic [31:0] chk_scale;
+  logic [31:0] chk_tol;
+  logic [31:0] chk_error_trial;
+  logic [31:0] chk_error_limit;
+  logic [31:0] chk_power_delta;
+  logic [31:0] chk_power_tol;
+  logic        chk_power_bad;
+  logic        chk_error_rose;
+  logic        chk_judged;
+
+  always_ff @(posedge clk) begin
+    if (seq_engine_state == VL_ENGINE_EVAL && !seq_drain && cap_done && !cap_reject)
+      chk_margin <= reg_adp_cfg[VL_MARGIN_SHIFT+:16];
+  end
+
+  always_comb begin
+    chk_scale = chk_fp_round(1'b0, 127 - 16, 64'h1_0000 + 64'(chk_margin));
+    chk_tol = chk_fp_round(1'b0, 127 - 18, {48'h0, chk_margin});
+    chk_error_trial = chk_fp_mul(seq_etrial, seq_pref);
+    chk_error_limit = chk_fp_mul(chk_fp_mul(chk_scale, seq_eref), seq_ptrial);
+    chk_power_delta = chk_fp_sub(seq_ptrial, seq_pref) & 32'h7FFF_FFFF;
+    chk_power_tol = chk_fp_mul(chk_tol, seq_pref);
+    chk_power_bad = chk_fp_greater(chk_power_delta, chk_power_tol);
+    chk_error_rose = chk_fp_greater(chk_error_trial, chk_error_limit);
+    chk_judged = seq_engine_state == VL_ENGINE_JUDGE && !seq_drain &&
+        (seq_trial_restore || seq_trial_accept);
+  end
+
+  a_power_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_judged && chk_power_bad |-> seq_trial_restore && !seq_ev_rollback)
+  else $error("input power changed beyond MARGIN/4 but the pair was not repeated");
+
+  a_no_commit_of_worse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_judged && !chk_power_bad && chk_error_rose |-> seq_trial_restore && seq_ev_rollback)
+  else $error("trial whose normalized error rose beyond the margin was not rolled back");
+
+  a_accept_when_not_worse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_judged && !chk_power_bad && !chk_error_rose |-> seq_trial_accept)
+  else $error("trial within the margin was not accepted");
 
   // ---------------------------------------------------------------------------
   // Status and interrupt

@@ -26,6 +26,10 @@ localparam [11:0] VL_ADDR_CAP_QUAL   = 12'h050;
 localparam [11:0] VL_ADDR_ADP_STAT   = 12'h054;
 localparam [11:0] VL_ADDR_ADP_EREF   = 12'h058;
 localparam [11:0] VL_ADDR_ADP_ETRIAL = 12'h05C;
+localparam [11:0] VL_ADDR_ADP_GINV   = 12'h060;
+localparam [11:0] VL_ADDR_ADP_PREF   = 12'h064;
+localparam [11:0] VL_ADDR_ADP_PTRIAL = 12'h068;
+localparam [11:0] VL_ADDR_ADP_DELAY  = 12'h06C;
 
 localparam [31:0] VL_ID_VALUE        = 32'h564C_4450;
 
@@ -70,6 +74,12 @@ localparam [11:0] VL_ADDR_COEF_BANK0 = 12'h400;
 localparam [11:0] VL_ADDR_COEF_BANK1 = 12'h600;
 localparam [11:0] VL_ADDR_CAP_ADDR   = 12'h800;
 localparam [11:0] VL_ADDR_CAP_DATA   = 12'h804;
+localparam [11:0] VL_ADDR_STEP_BASE  = 12'h900;
+
+localparam integer VL_CAPADDR_MEM_SHIFT = 16;
+localparam integer VL_CAPMEM_U          = 0;
+localparam integer VL_CAPMEM_RAW        = 1;
+localparam integer VL_CAPMEM_ALIGNED    = 2;
 
 // ---------------------------------------------------------------------------
 // CTRL fields and reset
@@ -80,6 +90,7 @@ localparam integer VL_CTRL_BYPASS    = 2;
 localparam integer VL_CTRL_LIM_EN    = 3;
 localparam integer VL_CTRL_ADAPT_EN  = 4;
 localparam integer VL_CTRL_ADAPT_CONT = 5;
+localparam integer VL_CTRL_STEP_ONLY = 6;
 localparam [31:0] VL_CTRL_RESET      = 32'h0000_0001;
 
 // ---------------------------------------------------------------------------
@@ -119,6 +130,37 @@ localparam integer VL_STATE_COEF_COMMIT = 5;
 localparam integer VL_STATE_TRIAL       = 6;
 localparam integer VL_STATE_HOST_LOADED = 8;   // two bits, one per bank
 localparam integer VL_STATE_ENGINE      = 12;  // four bits
+
+// ---------------------------------------------------------------------------
+// STATE.ENGINE values
+// ---------------------------------------------------------------------------
+localparam [3:0] VL_ENGINE_IDLE    = 4'd0;
+localparam [3:0] VL_ENGINE_WAIT    = 4'd1;
+localparam [3:0] VL_ENGINE_CAPTURE = 4'd2;
+localparam [3:0] VL_ENGINE_ALIGN   = 4'd3;
+localparam [3:0] VL_ENGINE_GRAM    = 4'd4;
+localparam [3:0] VL_ENGINE_SOLVE   = 4'd5;
+localparam [3:0] VL_ENGINE_WRITE   = 4'd6;
+localparam [3:0] VL_ENGINE_REF     = 4'd7;
+localparam [3:0] VL_ENGINE_EVAL    = 4'd8;
+localparam [3:0] VL_ENGINE_JUDGE   = 4'd9;
+
+// ---------------------------------------------------------------------------
+// Adaptation fields and capture reject reasons
+// ---------------------------------------------------------------------------
+localparam integer VL_MARGIN_SHIFT        = 16;  // ADP_CFG
+localparam integer VL_FREEZE_FRAMES_SHIFT = 8;   // ADP_SCHED
+localparam integer VL_REJECT_LIMIT_SHIFT  = 16;
+localparam integer VL_TRIAL_REASON_SHIFT  = 4;   // ADP_STAT
+localparam integer VL_ITERATIONS_SHIFT    = 8;
+localparam integer VL_HALVINGS_SHIFT      = 16;
+
+localparam [3:0] VL_REASON_CLIP    = 4'd1;
+localparam [3:0] VL_REASON_GAP     = 4'd2;
+localparam [3:0] VL_REASON_UFLOW   = 4'd3;
+localparam [3:0] VL_REASON_BYPASS  = 4'd4;
+localparam [3:0] VL_REASON_CORR    = 4'd5;
+localparam [3:0] VL_REASON_GAIN    = 4'd6;
 
 // ---------------------------------------------------------------------------
 // Other reset values

@@ -29,6 +29,7 @@ module vl_reg #(
     output wire        reg_lim_en,
     output wire        reg_adapt_en,
     output wire        reg_adapt_cont,
+    output wire        reg_step_only,
     output wire [ 4:0] reg_frame_log2,
     output wire [15:0] reg_threshold,
     output wire [ 3:0] reg_window,
@@ -67,6 +68,18 @@ module vl_reg #(
     output reg  [ 6:0] reg_coef_rd_index,
     input  wire [31:0] act_coef_rd_data,
 
+    // capture window
+    output wire        reg_cap_rd_en,
+    output wire [ 1:0] reg_cap_rd_mem,
+    output wire [15:0] reg_cap_rd_index,
+    input  wire        cap_rd_valid,
+    input  wire [31:0] cap_rd_data,
+
+    // step window, data one cycle later
+    output reg  [ 5:0] reg_step_rd_index,
+    output reg         reg_step_rd_imag,
+    input  wire [31:0] nwt_step_rd_data,
+
     // sequencer state
     input wire             seq_commit_apply,
     input wire             seq_commit_pending,
@@ -79,6 +92,15 @@ module vl_reg #(
     input wire             seq_trial,
     input wire [      1:0] seq_host_loaded,
     input wire [      3:0] seq_engine_state,
+
+    // adaptation results
+    input wire [31:0] seq_adp_stat,
+    input wire [31:0] seq_eref,
+    input wire [31:0] seq_etrial,
+    input wire [31:0] seq_pref,
+    input wire [31:0] seq_ptrial,
+    input wire [31:0] cap_ginv,
+    input wire [15:0] cap_delay,
 
     // fair-share controller state
     input wire                       fsc_synth_busy,
@@ -120,6 +142,13 @@ module vl_reg #(
   localparam integer REG_BUILD_MEMORY = 8;
   localparam integer REG_BUILD_CAP = 12;
   localparam integer REG_CAP_LOG2 = $clog2(CAP_DEPTH);
+  localparam integer REG_DELAY_W = 16;
+  localparam integer REG_CAP_INDEX_W = 16;
+  localparam integer REG_CAP_MEM_W = 2;
+  localparam integer REG_STEP_P_W = 6;
+  localparam integer REG_STEP_LSB = 3;  // eight bytes per step entry
+  localparam integer REG_STEP_IMAG = 2;
+  localparam integer REG_STEP_COLS = DPD_ORDER * DPD_MEMORY;
 
   // address windows
   localparam integer REG_CNT_BYTES = VL_NUM_CNT * REG_NUM_BYTES;
@@ -134,12 +163,14 @@ module vl_reg #(
   localparam [REG_ADDR_W-1:0] REG_CAR_SPAN = REG_CAR_BYTES[REG_ADDR_W-1:0];
   localparam [REG_ADDR_W-1:0] REG_BANK_SPAN = VL_ADDR_COEF_BANK1 - VL_ADDR_COEF_BANK0;
   localparam [REG_ADDR_W-1:0] REG_COEF_END = VL_ADDR_COEF_BANK1 + REG_BANK_SPAN;
+  localparam [REG_ADDR_W-1:0] REG_STEP_SPAN = (1 << (REG_STEP_P_W + REG_STEP_LSB));
+  localparam [REG_STEP_P_W-1:0] REG_STEP_END = REG_STEP_COLS[REG_STEP_P_W-1:0];
   localparam integer REG_BANK_LSB = $clog2(REG_BANK_SPAN);
   localparam [REG_COEF_K_W-1:0] REG_ORDER_END = DPD_ORDER[REG_COEF_K_W-1:0];
   localparam [REG_COEF_M_W-1:0] REG_MEMORY_END = DPD_MEMORY[REG_COEF_M_W-1:0];
 
   // writable bits
-  localparam [REG_WORD_W-1:0] REG_CTRL_MASK = 32'h0000_003F;
+  localparam [REG_WORD_W-1:0] REG_CTRL_MASK = 32'h0000_007F;
   localparam [REG_WORD_W-1:0] REG_LIM_CFG_MASK = 32'h0000_FFFF;
   localparam [REG_WORD_W-1:0] REG_IRQ_EN_MASK = 32'h0000_3FFF;
   localparam [REG_WORD_W-1:0] REG_FSC_CFG_MASK = 32'hFFFF_00FF;
@@ -211,10 +242,12 @@ module vl_reg #(
   wire [REG_ADDR_W-1:0] reg_cnt_offset = reg_addr - VL_ADDR_CNT_BASE;
   wire [REG_ADDR_W-1:0] reg_car_offset = reg_addr - VL_ADDR_CAR_BASE;
   wire [REG_ADDR_W-1:0] reg_coef_offset = reg_addr - VL_ADDR_COEF_BANK0;
+  wire [REG_ADDR_W-1:0] reg_step_offset = reg_addr - VL_ADDR_STEP_BASE;
 
   wire reg_in_cnt = (reg_addr >= VL_ADDR_CNT_BASE) && (reg_cnt_offset < REG_CNT_SPAN);
   wire reg_in_car = (reg_addr >= VL_ADDR_CAR_BASE) && (reg_car_offset < REG_CAR_SPAN);
   wire reg_in_coef = (reg_addr >= VL_ADDR_COEF_BANK0) && (reg_addr < REG_COEF_END);
+  wire reg_in_step = (reg_addr >= VL_ADDR_STEP_BASE) && (reg_step_offset < REG_STEP_SPAN);
 
   wire [REG_CNT_SEL_W-1:0] reg_cnt_sel = reg_cnt_offset[REG_WORD_LSB+:REG_CNT_SEL_W];
   wire [REG_CAR_SEL_W-1:0] reg_car_sel = reg_car_offset[REG_CAR_LSB+:REG_CAR_SEL_W];
@@ -224,6 +257,8 @@ module vl_reg #(
   wire [REG_COEF_K_W-1:0] reg_coef_k = reg_coef_index[REG_COEF_M_W+:REG_COEF_K_W];
   wire [REG_COEF_M_W-1:0] reg_coef_m = reg_coef_index[REG_COEF_M_W-1:0];
   wire reg_coef_mapped = reg_in_coef && (reg_coef_k < REG_ORDER_END) && (reg_coef_m < REG_MEMORY_END);
+  wire [REG_STEP_P_W-1:0] reg_step_p = reg_step_offset[REG_STEP_LSB+:REG_STEP_P_W];
+  wire reg_step_mapped = reg_in_step && (reg_step_p < REG_STEP_END);
 
   wire reg_sel_ctrl = (reg_addr == VL_ADDR_CTRL);
   wire reg_sel_cmd = (reg_addr == VL_ADDR_CMD);
@@ -240,15 +275,18 @@ module vl_reg #(
   wire reg_sel_cap_cfg = (reg_addr == VL_ADDR_CAP_CFG);
   wire reg_sel_cap_qual = (reg_addr == VL_ADDR_CAP_QUAL);
   wire reg_sel_cap_addr = (reg_addr == VL_ADDR_CAP_ADDR);
+  wire reg_sel_cap_data = (reg_addr == VL_ADDR_CAP_DATA);
   wire reg_sel_shadow = reg_in_car && ((reg_car_field == VL_CAR_SH_FREQ) ||
                                        (reg_car_field == VL_CAR_SH_CFG) ||
                                        (reg_car_field == VL_CAR_SH_BUDGET));
 
-  // The read port follows paddr without a register so that the coefficient
-  // is back from the actuator in the first access cycle.
+  // The read ports follow paddr without a register so that the coefficient
+  // or step is back in the first access cycle.
   always @* begin
     reg_coef_rd_bank  = reg_coef_bank;
     reg_coef_rd_index = reg_coef_index;
+    reg_step_rd_index = reg_step_p;
+    reg_step_rd_imag  = reg_step_offset[REG_STEP_IMAG];
   end
 
   // ==========================================================================
@@ -286,7 +324,6 @@ module vl_reg #(
       reg_sched_q    <= REG_SCHED_RESET;
       reg_cap_cfg_q  <= REG_CAP_CFG_RESET;
       reg_cap_qual_q <= REG_CAP_QUAL_RESET;
-      reg_cap_addr_q <= {REG_WORD_W{1'b0}};
     end else if (reg_wr_go) begin
       if (reg_sel_ctrl) reg_ctrl_q <= reg_merged & REG_CTRL_MASK;
       if (reg_sel_frame) begin
@@ -310,7 +347,6 @@ module vl_reg #(
       if (reg_sel_sched) reg_sched_q <= reg_merged & REG_SCHED_MASK;
       if (reg_sel_cap_cfg) reg_cap_cfg_q <= reg_merged & REG_CAP_CFG_MASK;
       if (reg_sel_cap_qual) reg_cap_qual_q <= reg_merged & REG_CAP_QUAL_MASK;
-      if (reg_sel_cap_addr) reg_cap_addr_q <= reg_merged & REG_CAP_ADDR_MASK;
     end
   end
 
@@ -320,6 +356,7 @@ module vl_reg #(
   assign reg_lim_en     = reg_ctrl_q[VL_CTRL_LIM_EN];
   assign reg_adapt_en   = reg_ctrl_q[VL_CTRL_ADAPT_EN];
   assign reg_adapt_cont = reg_ctrl_q[VL_CTRL_ADAPT_CONT];
+  assign reg_step_only  = reg_ctrl_q[VL_CTRL_STEP_ONLY];
   assign reg_frame_log2 = reg_frame_q[REG_FRAME_W-1:0];
   assign reg_threshold  = reg_cfr_cfg_q[VL_THRESH_W-1:0];
   assign reg_window     = reg_cfr_cfg_q[REG_WINDOW_LSB+:VL_WINDOW_W];
@@ -453,8 +490,7 @@ module vl_reg #(
     end
   end
 
-  // CAP_DATA is left out of the map, so it answers with an error, because no
-  // capture memory sits behind it yet. SHARE reads zero for the same reason.
+  // SHARE reads zero because the fair-share measurement does not export it.
   always @* begin
     reg_hit       = 1'b1;
     reg_read_only = 1'b0;
@@ -470,6 +506,10 @@ module vl_reg #(
     end else if (reg_in_coef) begin
       reg_hit      = reg_coef_mapped;
       reg_rd_value = act_coef_rd_data;
+    end else if (reg_in_step) begin
+      reg_hit       = reg_step_mapped;
+      reg_read_only = 1'b1;
+      reg_rd_value  = nwt_step_rd_data;
     end else begin
       case (reg_addr)
         VL_ADDR_ID: begin
@@ -502,8 +542,36 @@ module vl_reg #(
         VL_ADDR_ADP_SCHED: reg_rd_value = reg_sched_q;
         VL_ADDR_CAP_CFG: reg_rd_value = reg_cap_cfg_q;
         VL_ADDR_CAP_QUAL: reg_rd_value = reg_cap_qual_q;
-        VL_ADDR_ADP_STAT, VL_ADDR_ADP_EREF, VL_ADDR_ADP_ETRIAL: reg_read_only = 1'b1;
+        VL_ADDR_ADP_STAT: begin
+          reg_rd_value  = seq_adp_stat;
+          reg_read_only = 1'b1;
+        end
+        VL_ADDR_ADP_EREF: begin
+          reg_rd_value  = seq_eref;
+          reg_read_only = 1'b1;
+        end
+        VL_ADDR_ADP_ETRIAL: begin
+          reg_rd_value  = seq_etrial;
+          reg_read_only = 1'b1;
+        end
+        VL_ADDR_ADP_GINV: begin
+          reg_rd_value  = cap_ginv;
+          reg_read_only = 1'b1;
+        end
+        VL_ADDR_ADP_PREF: begin
+          reg_rd_value  = seq_pref;
+          reg_read_only = 1'b1;
+        end
+        VL_ADDR_ADP_PTRIAL: begin
+          reg_rd_value  = seq_ptrial;
+          reg_read_only = 1'b1;
+        end
+        VL_ADDR_ADP_DELAY: begin
+          reg_rd_value[REG_DELAY_W-1:0] = cap_delay;
+          reg_read_only = 1'b1;
+        end
         VL_ADDR_CAP_ADDR: reg_rd_value = reg_cap_addr_q;
+        VL_ADDR_CAP_DATA: reg_read_only = 1'b1;
         default: reg_hit = 1'b0;
       endcase
     end
@@ -521,7 +589,21 @@ module vl_reg #(
   endgenerate
 
   wire [REG_WORD_W-1:0] reg_wr_ones = pwdata & reg_strobe_mask;
-  wire reg_first_cycle = psel & penable & ~pready;
+  wire reg_engine_idle = (seq_engine_state == VL_ENGINE_IDLE);
+
+  reg reg_cap_wait;
+  reg reg_cap_got;
+  reg [REG_WORD_W-1:0] reg_cap_data_q;
+
+  // A CAP_DATA read goes out in the setup cycle, because the capture unit
+  // takes up to three cycles to answer and the transfer may wait four.
+  assign reg_cap_rd_en    = psel & ~penable & ~pwrite & reg_sel_cap_data & reg_engine_idle;
+  assign reg_cap_rd_mem   = reg_cap_addr_q[VL_CAPADDR_MEM_SHIFT+:REG_CAP_MEM_W];
+  assign reg_cap_rd_index = reg_cap_addr_q[REG_CAP_INDEX_W-1:0];
+
+  wire reg_access = psel & penable & ~pready;
+  wire reg_first_cycle = reg_access & ~reg_cap_wait;
+  wire reg_cap_ready = reg_access & reg_cap_wait & (reg_cap_got | cap_rd_valid);
 
   // Decisions are taken in the first access cycle and registered for the
   // completing one. Nothing that they depend on can change at the edge
@@ -531,10 +613,13 @@ module vl_reg #(
   wire reg_swap_req = reg_wr_ones[VL_CMD_SWAP];
   wire reg_cmd_refused = (reg_commit_req & reg_pending_next) | (reg_swap_req & ~seq_swap_ok);
 
-  wire reg_error = ~reg_hit | (pwrite & (reg_read_only |
-                                         (reg_sel_shadow & reg_pending_next) |
-                                         (reg_sel_cmd & reg_cmd_refused) |
-                                         (reg_in_coef & ~seq_coef_wr_ok[reg_coef_bank])));
+  // A CAP_DATA read that reaches the one-wait-state path was refused at setup.
+  wire reg_rd_refused = reg_sel_cap_data | (reg_in_step & ~reg_engine_idle);
+
+  wire reg_error = ~reg_hit | (~pwrite & reg_rd_refused) |
+      (pwrite & (reg_read_only | (reg_sel_shadow & reg_pending_next) |
+                 (reg_sel_cmd & reg_cmd_refused) |
+                 (reg_in_coef & ~seq_coef_wr_ok[reg_coef_bank])));
 
   wire reg_wr_ok = reg_first_cycle & pwrite & ~reg_error;
 
@@ -552,9 +637,11 @@ module vl_reg #(
       reg_coef_wr_index <= {VL_COEF_AW{1'b0}};
       reg_coef_wr_data  <= {REG_WORD_W{1'b0}};
     end else begin
-      pready <= reg_first_cycle;
+      pready  <= reg_first_cycle | reg_cap_ready;
       pslverr <= reg_first_cycle & reg_error;
-      prdata <= (reg_first_cycle & ~pwrite & ~reg_error) ? reg_rd_value : {REG_WORD_W{1'b0}};
+      if (reg_cap_ready) prdata <= reg_cap_got ? reg_cap_data_q : cap_rd_data;
+      else if (reg_first_cycle & ~pwrite & ~reg_error) prdata <= reg_rd_value;
+      else prdata <= {REG_WORD_W{1'b0}};
 
       reg_cmd_commit <= reg_wr_ok & reg_sel_cmd & reg_commit_req;
       reg_cmd_swap <= reg_wr_ok & reg_sel_cmd & reg_swap_req;
@@ -570,6 +657,33 @@ module vl_reg #(
         reg_coef_wr_data  <= reg_merged;
       end
     end
+  end
+
+  // ==========================================================================
+  // Capture window
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_cap_addr_q <= {REG_WORD_W{1'b0}};
+      reg_cap_wait   <= 1'b0;
+      reg_cap_got    <= 1'b0;
+    end else begin
+      if (reg_wr_go && reg_sel_cap_addr) begin
+        reg_cap_addr_q <= reg_merged & REG_CAP_ADDR_MASK;
+      end else if (reg_cap_ready) begin
+        reg_cap_addr_q[REG_CAP_INDEX_W-1:0] <= reg_cap_addr_q[REG_CAP_INDEX_W-1:0] + 1'b1;
+      end
+
+      if (reg_cap_rd_en) reg_cap_wait <= 1'b1;
+      else if (reg_cap_ready) reg_cap_wait <= 1'b0;
+
+      if (reg_cap_ready) reg_cap_got <= 1'b0;
+      else if ((reg_cap_rd_en | reg_cap_wait) & cap_rd_valid) reg_cap_got <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((reg_cap_rd_en | reg_cap_wait) & cap_rd_valid & ~reg_cap_got) reg_cap_data_q <= cap_rd_data;
   end
 
   // pprot and the byte offset are ignored by the map
