@@ -1,4 +1,5 @@
 -f rtl/vl_top.f
+-f rtl/vl_models.f
 +incdir+dv/tb
 dv/checkers/vl_axis_chk.sv
 dv/checkers/vl_apb_chk.sv
@@ -8,6 +9,9 @@ dv/checkers/vl_fsc_chk.sv
 dv/checkers/vl_act_chk.sv
 dv/checkers/vl_reg_chk.sv
 dv/checkers/vl_seq_chk.sv
+dv/checkers/vl_cap_chk.sv
+dv/checkers/vl_nwt_chk.sv
+dv/checkers/vl_nwt_solve_chk.sv
 dv/checkers/vl_bind.sv
 dv/tb/vl_tb_if.sv
 dv/tb/vl_tb_pkg.sv

@@ -64,6 +64,7 @@ module vl_top #(
   wire                       reg_lim_en;
   wire                       reg_adapt_en;
   wire                       reg_adapt_cont;
+  wire                       reg_step_only;
   wire [4:0]                 reg_frame_log2;
   wire [15:0]                reg_threshold;
   wire [3:0]                 reg_window;
@@ -94,6 +95,11 @@ module vl_top #(
   wire [31:0]                reg_coef_wr_data;
   wire                       reg_coef_rd_bank;
   wire [6:0]                 reg_coef_rd_index;
+  wire                       reg_cap_rd_en;
+  wire [1:0]                 reg_cap_rd_mem;
+  wire [15:0]                reg_cap_rd_index;
+  wire [5:0]                 reg_step_rd_index;
+  wire                       reg_step_rd_imag;
 
   // sequencer
   wire                       seq_frame_start;
@@ -111,6 +117,48 @@ module vl_top #(
   wire [13:0]                seq_status;
   wire [14*32-1:0]           seq_cnt;
   wire                       seq_irq;
+  wire                       seq_cap_start;
+  wire                       seq_nwt_start;
+  wire                       seq_nwt_bank;
+  wire [3:0]                 seq_step_halvings;
+  wire [31:0]                seq_adp_stat;
+  wire [31:0]                seq_eref;
+  wire [31:0]                seq_etrial;
+  wire [31:0]                seq_pref;
+  wire [31:0]                seq_ptrial;
+
+  // capture
+  wire                       cap_busy;
+  wire                       cap_done;
+  wire                       cap_reject;
+  wire [3:0]                 cap_reason;
+  wire [31:0]                cap_ginv;
+  wire [31:0]                cap_energy;
+  wire [31:0]                cap_power;
+  wire [15:0]                cap_delay;
+  wire [31:0]                cap_u_rd_data;
+  wire [31:0]                cap_y_rd_data;
+  wire                       cap_rd_valid;
+  wire [31:0]                cap_rd_data;
+
+  // Newton engine
+  wire                       nwt_busy;
+  wire                       nwt_done;
+  wire                       nwt_fail;
+  wire                       nwt_cap_rd_en;
+  wire [13:0]                nwt_cap_rd_addr;
+  wire [6:0]                 nwt_coef_rd_index;
+  wire                       nwt_coef_wr_en;
+  wire                       nwt_coef_wr_bank;
+  wire [6:0]                 nwt_coef_wr_index;
+  wire [31:0]                nwt_coef_wr_data;
+  wire [31:0]                nwt_step_rd_data;
+
+  // coefficient write, host or engine
+  wire                       top_coef_wr_en;
+  wire                       top_coef_wr_bank;
+  wire [6:0]                 top_coef_wr_index;
+  wire [31:0]                top_coef_wr_data;
 
   // fair-share controller
   wire                       fsc_synth_done;
@@ -162,6 +210,7 @@ module vl_top #(
 
   // actuator
   wire [31:0]                act_coef_rd_data;
+  wire [31:0]                act_nwt_rd_data;
   wire                       act_y_valid;
   wire [15:0]                act_y_i;
   wire [15:0]                act_y_q;
@@ -352,17 +401,98 @@ module vl_top #(
       .reg_dpd_bypass  (reg_dpd_bypass),
       .reg_lim_en      (reg_lim_en),
       .reg_lim_level   (reg_lim_level),
-      .coef_wr_en      (reg_coef_wr_en),
-      .coef_wr_bank    (reg_coef_wr_bank),
-      .coef_wr_index   (reg_coef_wr_index),
-      .coef_wr_data    (reg_coef_wr_data),
+      .coef_wr_en      (top_coef_wr_en),
+      .coef_wr_bank    (top_coef_wr_bank),
+      .coef_wr_index   (top_coef_wr_index),
+      .coef_wr_data    (top_coef_wr_data),
       .coef_rd_bank    (reg_coef_rd_bank),
       .coef_rd_index   (reg_coef_rd_index),
       .act_coef_rd_data(act_coef_rd_data),
+      .nwt_coef_rd_bank (seq_coef_committed),
+      .nwt_coef_rd_index(nwt_coef_rd_index),
+      .act_nwt_rd_data  (act_nwt_rd_data),
       .act_y_valid     (act_y_valid),
       .act_y_i         (act_y_i),
       .act_y_q         (act_y_q),
       .act_lim_clip    (act_lim_clip)
+  );
+
+  // Host writes need the engine idle, so the two ports never meet
+  assign top_coef_wr_en    = reg_coef_wr_en | nwt_coef_wr_en;
+  assign top_coef_wr_bank  = reg_coef_wr_en ? reg_coef_wr_bank : nwt_coef_wr_bank;
+  assign top_coef_wr_index = reg_coef_wr_en ? reg_coef_wr_index : nwt_coef_wr_index;
+  assign top_coef_wr_data  = reg_coef_wr_en ? reg_coef_wr_data : nwt_coef_wr_data;
+
+  // ==========================================================================
+  // Capture
+  // ==========================================================================
+  vl_cap #(
+      .CAP_DEPTH(CAP_DEPTH)
+  ) u_cap (
+      .clk             (clk),
+      .rst_n           (top_rst_n),
+      .act_u_valid     (cpg2_y_valid),
+      .act_u_i         (cpg2_y_i),
+      .act_u_q         (cpg2_y_q),
+      .reg_dpd_bypass  (reg_dpd_bypass),
+      .adc_valid       (adc_valid),
+      .adc_i           (adc_i),
+      .adc_q           (adc_q),
+      .reg_cap_cfg     (reg_cap_cfg),
+      .reg_cap_qual    (reg_cap_qual),
+      .seq_cap_start   (seq_cap_start),
+      .cap_busy        (cap_busy),
+      .cap_done        (cap_done),
+      .cap_reject      (cap_reject),
+      .cap_reason      (cap_reason),
+      .cap_ginv        (cap_ginv),
+      .cap_energy      (cap_energy),
+      .cap_power       (cap_power),
+      .cap_delay       (cap_delay),
+      .nwt_cap_rd_en   (nwt_cap_rd_en),
+      .nwt_cap_rd_addr (nwt_cap_rd_addr),
+      .cap_u_rd_data   (cap_u_rd_data),
+      .cap_y_rd_data   (cap_y_rd_data),
+      .reg_cap_rd_en   (reg_cap_rd_en),
+      .reg_cap_rd_mem  (reg_cap_rd_mem),
+      .reg_cap_rd_index(reg_cap_rd_index),
+      .cap_rd_valid    (cap_rd_valid),
+      .cap_rd_data     (cap_rd_data)
+  );
+
+  // ==========================================================================
+  // Newton engine
+  // ==========================================================================
+  vl_nwt #(
+      .DPD_ORDER (DPD_ORDER),
+      .DPD_MEMORY(DPD_MEMORY),
+      .CAP_DEPTH (CAP_DEPTH)
+  ) u_nwt (
+      .clk               (clk),
+      .rst_n             (top_rst_n),
+      .seq_nwt_start     (seq_nwt_start),
+      .seq_nwt_bank      (seq_nwt_bank),
+      .seq_coef_committed(seq_coef_committed),
+      .seq_step_halvings (seq_step_halvings),
+      .reg_adp_lambda    (reg_adp_lambda),
+      .reg_adp_mu        (reg_adp_cfg[15:0]),
+      .nwt_busy          (nwt_busy),
+      .nwt_done          (nwt_done),
+      .nwt_fail          (nwt_fail),
+      .cap_ginv          (cap_ginv),
+      .nwt_cap_rd_en     (nwt_cap_rd_en),
+      .nwt_cap_rd_addr   (nwt_cap_rd_addr),
+      .cap_u_rd_data     (cap_u_rd_data),
+      .cap_y_rd_data     (cap_y_rd_data),
+      .nwt_coef_rd_index (nwt_coef_rd_index),
+      .act_nwt_rd_data   (act_nwt_rd_data),
+      .nwt_coef_wr_en    (nwt_coef_wr_en),
+      .nwt_coef_wr_bank  (nwt_coef_wr_bank),
+      .nwt_coef_wr_index (nwt_coef_wr_index),
+      .nwt_coef_wr_data  (nwt_coef_wr_data),
+      .reg_step_rd_index (reg_step_rd_index),
+      .reg_step_rd_imag  (reg_step_rd_imag),
+      .nwt_step_rd_data  (nwt_step_rd_data)
   );
 
   // ==========================================================================
@@ -407,6 +537,7 @@ module vl_top #(
       .reg_lim_en        (reg_lim_en),
       .reg_adapt_en      (reg_adapt_en),
       .reg_adapt_cont    (reg_adapt_cont),
+      .reg_step_only     (reg_step_only),
       .reg_frame_log2    (reg_frame_log2),
       .reg_threshold     (reg_threshold),
       .reg_window        (reg_window),
@@ -438,6 +569,14 @@ module vl_top #(
       .reg_coef_rd_bank  (reg_coef_rd_bank),
       .reg_coef_rd_index (reg_coef_rd_index),
       .act_coef_rd_data  (act_coef_rd_data),
+      .reg_cap_rd_en     (reg_cap_rd_en),
+      .reg_cap_rd_mem    (reg_cap_rd_mem),
+      .reg_cap_rd_index  (reg_cap_rd_index),
+      .cap_rd_valid      (cap_rd_valid),
+      .cap_rd_data       (cap_rd_data),
+      .reg_step_rd_index (reg_step_rd_index),
+      .reg_step_rd_imag  (reg_step_rd_imag),
+      .nwt_step_rd_data  (nwt_step_rd_data),
       .seq_commit_apply  (seq_commit_apply),
       .seq_commit_pending(seq_commit_pending),
       .seq_swap_ok       (seq_swap_ok),
@@ -449,6 +588,13 @@ module vl_top #(
       .seq_trial         (seq_trial),
       .seq_host_loaded   (seq_host_loaded),
       .seq_engine_state  (seq_engine_state),
+      .seq_adp_stat      (seq_adp_stat),
+      .seq_eref          (seq_eref),
+      .seq_etrial        (seq_etrial),
+      .seq_pref          (seq_pref),
+      .seq_ptrial        (seq_ptrial),
+      .cap_ginv          (cap_ginv),
+      .cap_delay         (cap_delay),
       .fsc_synth_busy    (fsc_synth_busy),
       .fsc_bank_sel      (fsc_bank_sel),
       .fsc_bank_valid    (fsc_bank_valid),
@@ -462,11 +608,19 @@ module vl_top #(
   // ==========================================================================
   // Sequencer
   // ==========================================================================
-  vl_seq u_seq (
+  vl_seq #(
+      .CAP_DEPTH(CAP_DEPTH)
+  ) u_seq (
       .clk               (clk),
       .rst_n             (top_rst_n),
       .reg_frame_log2    (reg_frame_log2),
       .reg_adapt_en      (reg_adapt_en),
+      .reg_adapt_cont    (reg_adapt_cont),
+      .reg_step_only     (reg_step_only),
+      .reg_dpd_bypass    (reg_dpd_bypass),
+      .reg_adp_cfg       (reg_adp_cfg),
+      .reg_adp_sched     (reg_adp_sched),
+      .reg_cap_cfg       (reg_cap_cfg),
       .reg_cmd_commit    (reg_cmd_commit),
       .reg_cmd_swap      (reg_cmd_swap),
       .reg_status_clr    (reg_status_clr),
@@ -479,6 +633,22 @@ module vl_top #(
       .pk2_unserved      (pk2_unserved),
       .act_lim_clip      (act_lim_clip),
       .fsc_synth_done    (fsc_synth_done),
+      .cap_busy          (cap_busy),
+      .cap_done          (cap_done),
+      .cap_reject        (cap_reject),
+      .cap_reason        (cap_reason),
+      .cap_energy        (cap_energy),
+      .cap_power         (cap_power),
+      .seq_cap_start     (seq_cap_start),
+      .nwt_busy          (nwt_busy),
+      .nwt_done          (nwt_done),
+      .nwt_fail          (nwt_fail),
+      .nwt_cap_rd_en     (nwt_cap_rd_en),
+      .nwt_coef_wr_en    (nwt_coef_wr_en),
+      .nwt_coef_wr_bank  (nwt_coef_wr_bank),
+      .seq_nwt_start     (seq_nwt_start),
+      .seq_nwt_bank      (seq_nwt_bank),
+      .seq_step_halvings (seq_step_halvings),
       .seq_frame_start   (seq_frame_start),
       .seq_synth_req     (seq_synth_req),
       .seq_commit_apply  (seq_commit_apply),
@@ -491,6 +661,11 @@ module vl_top #(
       .seq_swap_ok       (seq_swap_ok),
       .seq_coef_wr_ok    (seq_coef_wr_ok),
       .seq_engine_state  (seq_engine_state),
+      .seq_adp_stat      (seq_adp_stat),
+      .seq_eref          (seq_eref),
+      .seq_etrial        (seq_etrial),
+      .seq_pref          (seq_pref),
+      .seq_ptrial        (seq_ptrial),
       .seq_status        (seq_status),
       .seq_cnt           (seq_cnt),
       .seq_irq           (seq_irq)

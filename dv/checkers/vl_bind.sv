@@ -17,6 +17,16 @@ bind vl_reg vl_reg_chk #(.NUM_CARRIERS(NUM_CARRIERS)) u_reg_chk (.*);
 
 bind vl_seq vl_seq_chk u_seq_chk (.*);
 
+bind vl_cap vl_cap_chk #(.CAP_DEPTH(CAP_DEPTH)) u_cap_chk (.*);
+
+bind vl_nwt vl_nwt_chk #(
+    .DPD_ORDER (DPD_ORDER),
+    .DPD_MEMORY(DPD_MEMORY),
+    .CAP_DEPTH (CAP_DEPTH)
+) u_nwt_chk (.*);
+
+bind vl_nwt_solve vl_nwt_solve_chk #(.NUM_COLS(NUM_COLS)) u_solve_chk (.*);
+
 bind vl_top vl_axis_chk u_axis_chk (.*);
 
 bind vl_top vl_apb_chk u_apb_chk (.*);

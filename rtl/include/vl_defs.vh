@@ -66,6 +66,34 @@ localparam integer VL_BASIS_LAT   = 28;   // basis input to basis terms
 localparam integer VL_ACT_LAT     = 80;   // actuator input to limiter output
 
 // ---------------------------------------------------------------------------
+// Capture and Newton engine
+// ---------------------------------------------------------------------------
+localparam integer VL_CAP_HIST     = 8;    // samples ahead of the processing range
+localparam integer VL_CAP_RAW_PRE  = 40;   // raw samples ahead of the nominal partner
+localparam integer VL_CAP_RAW_XTRA = 88;   // raw samples beyond CAP_DEPTH
+localparam integer VL_CAP_LAGS     = 64;
+localparam integer VL_CAP_CORR_LEN = 1024;
+localparam integer VL_CAP_AW       = 14;   // capture memory address, up to 8,280 words
+localparam integer VL_ACT_TO_DAC   = 81;   // actuator input to DAC port
+localparam integer VL_CAP_LEAD     = 400;  // frame start edge to actuator input
+localparam integer VL_GRAM_W       = 48;   // exact Gram and gradient component
+localparam integer VL_NWT_COLS_MAX = VL_MAX_ORDER * VL_MAX_MEMORY;
+localparam integer VL_NWT_TRI_AW   = 11;   // packed upper triangle address
+localparam integer VL_NWT_MACS     = 16;
+localparam integer VL_REASON_W     = 4;
+
+// ---------------------------------------------------------------------------
+// Floating point, binary32 with flush to zero
+// ---------------------------------------------------------------------------
+localparam integer VL_FP_W         = 32;
+localparam integer VL_FP_ADD_LAT   = 6;
+localparam integer VL_FP_MUL_LAT   = 5;
+localparam integer VL_FP_CVT_LAT   = 3;    // 48-bit integer to binary32
+localparam integer VL_FP_INT_LAT   = 3;    // binary32 to saturated 16-bit integer
+localparam integer VL_FP_RECIP_LAT = 20;
+localparam integer VL_FP_RSQRT_LAT = 28;
+
+// ---------------------------------------------------------------------------
 // Frames and top level
 // ---------------------------------------------------------------------------
 localparam integer VL_FRAME_CNT_W = 20;

@@ -27,6 +27,9 @@ module vl_act #(
     input  wire        coef_rd_bank,
     input  wire [ 6:0] coef_rd_index,
     output reg  [31:0] act_coef_rd_data,
+    input  wire        nwt_coef_rd_bank,
+    input  wire [ 6:0] nwt_coef_rd_index,
+    output reg  [31:0] act_nwt_rd_data,
 
     // output slot, VL_ACT_LAT after the input
     output reg        act_y_valid,
@@ -201,6 +204,7 @@ module vl_act #(
   wire [ACT_BANK_W-1:0] act_coef_bank0;
   wire [ACT_BANK_W-1:0] act_coef_bank1;
   wire [ ACT_TERMS-1:0] act_rd_hit;
+  wire [ ACT_TERMS-1:0] act_nwt_hit;
 
   genvar order;
   genvar mem;
@@ -233,6 +237,7 @@ module vl_act #(
         assign act_coef_bank1[ENTRY*ACT_IQ_W+:ACT_IQ_W] = act_coef1;
         assign act_wr_in_hit[ENTRY] = (coef_wr_index == INDEX);
         assign act_rd_hit[ENTRY] = (coef_rd_index == INDEX);
+        assign act_nwt_hit[ENTRY] = (nwt_coef_rd_index == INDEX);
       end
     end
   endgenerate
@@ -277,6 +282,32 @@ module vl_act #(
       act_coef_rd_data <= {ACT_IQ_W{1'b0}};
     end else begin
       act_coef_rd_data <= act_rd_word;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine read of the committed set
+  // ---------------------------------------------------------------------------
+  // The engine reads only the committed bank, which no write reaches, so
+  // this port needs no forwarding.
+  reg     [ACT_IQ_W-1:0] act_nwt_word;
+  integer                nwt_entry;
+
+  always @(*) begin
+    act_nwt_word = {ACT_IQ_W{1'b0}};
+    for (nwt_entry = 0; nwt_entry < ACT_TERMS; nwt_entry = nwt_entry + 1) begin
+      if (act_nwt_hit[nwt_entry]) begin
+        act_nwt_word = nwt_coef_rd_bank ? act_coef_bank1[nwt_entry*ACT_IQ_W+:ACT_IQ_W] :
+            act_coef_bank0[nwt_entry*ACT_IQ_W+:ACT_IQ_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_nwt_rd_data <= {ACT_IQ_W{1'b0}};
+    end else begin
+      act_nwt_rd_data <= act_nwt_word;
     end
   end
 
