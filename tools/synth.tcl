@@ -31,9 +31,6 @@ close $handle
 set_thread_count $threads
 set_design_rules -same_polarity
 
-# The RAM wrappers are not yet mapped to the platform macros, so memories
-# over the default limit are built from registers for this timing run.
-set_memory_limit 65536
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$lib_files
 set include_args {}
 foreach dir $includes {

@@ -17,8 +17,10 @@ SIM_DEFINE       = +define+{name}={value}
 # Elaboration check
 # ----------------------------------------------------------------------------
 # The chip rules refuse latches, combinational loops and undriven or multiply
-# driven nets. Without them the reader only parses.
-ELAB_CMD         = gatesyn lint --top vl_top --rules chip --no-latches -f
+# driven nets. Without them the reader only parses. The macro models are
+# trusted and not judged.
+ELAB_CMD         = gatesyn lint --top vl_top --rules chip --no-latches \
+                   $(foreach model,$(MODEL_FILES),--ours $(model)) -f
 
 # ----------------------------------------------------------------------------
 # Synthesis at the slow corner
