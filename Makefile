@@ -7,6 +7,8 @@ BUILD   ?= build
 JOBS    ?= $(shell nproc)
 TOP     := vl_top
 RTL_F   := rtl/vl_top.f
+MODEL_F := rtl/vl_models.f
+MODEL_FILES := $(shell cat $(MODEL_F))
 TB_F    := dv/tb.f
 TESTS   := dv/cases/tests.txt
 
@@ -14,7 +16,7 @@ include tools/tools.mk
 include syn/libs.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-header \
-        test-sim test-verilator synth mutants mutants-prove tables clean
+        test-sim test-verilator targets synth mutants mutants-prove tables clean
 
 all: lint test elab
 
@@ -24,10 +26,10 @@ all: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) rtl/vl_lint.vlt -f $(RTL_F)
+	verilator --lint-only -Wall --top-module $(TOP) rtl/vl_lint.vlt -f $(RTL_F) -f $(MODEL_F)
 
 lint-slang:
-	slang --top $(TOP) -Wextra -Werror -f $(RTL_F)
+	slang --top $(TOP) -Wextra -Werror -f $(RTL_F) -f $(MODEL_F)
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
@@ -56,11 +58,19 @@ test-verilator:
 	    --verilator
 
 # ----------------------------------------------------------------------------
+# Long target measurements, outside CI
+# ----------------------------------------------------------------------------
+targets:
+	$(PYTHON) dv/run_tests.py --list dv/cases/targets.txt --out $(BUILD)/targets -j $(JOBS) \
+	    --sim '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+	    --sim-define '$(SIM_DEFINE)'
+
+# ----------------------------------------------------------------------------
 # Synthesis and timing of the default build at the slow corner
 # ----------------------------------------------------------------------------
 synth:
 	mkdir -p $(BUILD)/synth
-	$(SYNTH_CMD) $(BUILD)/synth syn/vl_top.sdc $(RTL_F) $(JOBS) $(ASAP7_SLOW_LIBS) \
+	$(SYNTH_CMD) $(BUILD)/synth syn/vl_top.sdc $(RTL_F) $(JOBS) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) \
 	    > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
 	cat $(BUILD)/synth/summary.txt
 
