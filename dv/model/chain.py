@@ -5,11 +5,15 @@
 import numpy as np
 
 from actuator import Actuator
+from adaptation import (
+    ScheduledActuator, collect_sets, explained, schedule, setting_pieces, short_runs,
+)
 from cfr import Contexts, run_pass
 from registers import (
     CNT_LIM_CLIP, CNT_UNDERFLOW, CNT_UNSERVED1, CNT_UNSERVED2, CTRL_ENABLE,
-    LATENCY_CLIP, LATENCY_UNDERFLOW, LATENCY_UNSERVED, ControlModel,
+    LATENCY_CLIP, LATENCY_UNDERFLOW, LATENCY_UNSERVED, SWITCH_EARLY, ControlModel,
 )
+from readback import Readback
 from switching import apply_fixed, resolve
 
 # -----------------------------------------------------------------------------
@@ -23,6 +27,19 @@ UNDERFLOW_STAGE = 1
 # Context changes reach back this far through both passes (two pulse halves
 # plus two search windows), with room to spare.
 RESTART_MARGIN = 600
+
+
+class Adaptation:
+    """Coefficient sets found in use from the start of adaptation to the segment end."""
+
+    def __init__(self, edge, lo, known, runs, stopped, short, unexplained):
+        self.edge = edge
+        self.lo = lo
+        self.known = known
+        self.runs = runs
+        self.stopped = stopped
+        self.short = short
+        self.unexplained = unexplained
 
 
 class Mismatch:
@@ -82,13 +99,17 @@ class Evaluation:
         self.contexts = expand_contexts(self.table, slots)
         self.pulses = control.pulses
 
+        self.adaptation = None
         self.run_datapath(base)
         self.uncovered.extend((0, text) for text in self.resolution.uncovered)
+        self.uncovered.extend((edge, "%s written while adaptation runs, so the CFR hold may "
+                               "delay it" % name) for edge, name in control.held_settings)
         self.collect_events()
         self.compare_dac()
         self.compare_ready()
         self.compare_apb()
         self.faults.extend((item.edge, item.kind) for item in self.mismatches if item.kind == "apb")
+        self.compare_runs()
         self.mismatches.sort(key=lambda item: item.edge)
         self.faults.sort()
 
@@ -126,16 +147,38 @@ class Evaluation:
         if reuse:
             self.actuator = base.actuator
             self.resolution = base.resolution
+            self.adaptation = base.adaptation
             return
         self.actuator = Actuator(self.pass2.out_i, self.pass2.out_q, segment.valid,
                                  self.params.order, self.control.coef_sets,
                                  base.actuator if base is not None else None)
+        seen = (observed, seen_i, seen_q)
+        changes = self.control.changes
+        actuator = self.actuator
+        if self.control.adapt_start is not None:
+            actuator = self.follow_sets(seen)
+            changes = [change for change in changes
+                       if change[1] != "bank" or change[0] < self.control.adapt_start]
         if self.offset is not None:
-            self.resolution = apply_fixed(self.control.changes, self.actuator, slots, self.offset)
+            self.resolution = apply_fixed(changes, actuator, slots, self.offset)
         else:
-            self.resolution = resolve(self.control.changes, self.actuator,
-                                      (observed, seen_i, seen_q), slots)
+            self.resolution = resolve(changes, actuator, seen, slots)
         self.actuator.release()
+
+    def follow_sets(self, seen):
+        control = self.control
+        slots = self.segment.slots
+        edge = control.adapt_start
+        lo = min(slots, max(0, edge - SWITCH_EARLY))
+        readback = Readback(self.segment.apb, self.params)
+        known = collect_sets(control, readback.snapshots, edge)
+        pieces = setting_pieces(control.changes, lo, slots, slots)
+        table = explained(self.actuator, known, pieces, seen, lo, slots)
+        runs, stopped = schedule(table, lo, 0)
+        unexplained = int((~table.any(axis=0)).sum()) if table.size else 0
+        short = short_runs(runs, self.params.capture, control.mode_changes, lo, slots)
+        self.adaptation = Adaptation(edge, lo, known, runs, stopped, short, unexplained)
+        return ScheduledActuator(self.actuator, known, runs, lo, slots)
 
     def collect_events(self):
         segment = self.segment
@@ -181,6 +224,22 @@ class Evaluation:
             self.mismatches.append(Mismatch(first_hidden, "dac", "%d more DAC mismatches"
                                             % (self.dac_wrong - 20)))
 
+    def compare_runs(self):
+        adaptation = self.adaptation
+        if adaptation is None:
+            return
+        for run in adaptation.short:
+            edge = run.lo + DAC_DELAY
+            text = ("coefficient set %d in use for only %d slots (%d..%d) with no mode change "
+                    "near, a switch and a switch back" % (run.known, run.hi - run.lo, run.lo,
+                                                           run.hi - 1))
+            self.mismatches.append(Mismatch(edge, "set", text))
+            self.faults.append((edge, "set"))
+        if adaptation.stopped:
+            self.uncovered.append((adaptation.runs[-1].lo + DAC_DELAY,
+                                   "coefficient set search stopped after %d runs"
+                                   % len(adaptation.runs)))
+
     def compare_ready(self):
         segment = self.segment
         ctrl = self.control.ctrl
@@ -202,11 +261,11 @@ class Evaluation:
                 self.apb_mismatch(record, "write %03x pslverr expected %d seen %d%s"
                                   % (record.addr, expected, record.err, why))
         for record, expected_err, payload in control.reads:
-            if expected_err != record.err:
+            if expected_err is not None and expected_err != record.err:
                 self.apb_mismatch(record, "read %03x pslverr expected %d seen %d"
                                   % (record.addr, expected_err, record.err))
                 continue
-            if payload is None:
+            if payload is None or record.err:
                 continue
             expect = control.expect_read(record, payload, self.events, self.table)
             if expect is None:
@@ -226,6 +285,13 @@ class Evaluation:
     def mismatch_count(self):
         return len(self.faults)
 
+    def describe_set(self, slot):
+        for run in self.adaptation.runs:
+            if run.lo <= slot < run.hi:
+                label = self.adaptation.known[run.known].label
+                return "coefficient set %d (%s)" % (run.known, label)
+        return "no coefficient set"
+
     def describe(self, slot):
         if slot < 0:
             return "before the first slot"
@@ -244,6 +310,8 @@ class Evaluation:
         if setting is not None:
             if setting["bypass"]:
                 parts.append("DPD bypass")
+            elif self.adaptation is not None and slot >= self.adaptation.lo:
+                parts.append("adaptation, %s" % self.describe_set(slot))
             else:
                 parts.append("coefficient set %d" % setting["bank"])
                 if setting["limiter"]:

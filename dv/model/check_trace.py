@@ -8,7 +8,9 @@ import collections
 import sys
 
 from chain import Evaluation
+from newton_trace import check_segment
 from registers import Params
+from targets import check_windows
 from tracefile import TraceError, read_trace
 
 # -----------------------------------------------------------------------------
@@ -19,6 +21,7 @@ EXIT_MISMATCH = 1
 EXIT_UNUSABLE = 2
 SHOWN_MISMATCHES = 8
 SHOWN_SWITCHES = 12
+SHOWN_RUNS = 24
 EVALUATION_BUDGET = 200
 # A commit decision can first show at a read sampled three edges before
 # completion of the earliest candidate apply edge.
@@ -145,8 +148,55 @@ def report_segment(index, result, shown):
         lines.append("  segment %d: %s" % (index, change.describe()))
     if len(changes) > SHOWN_SWITCHES:
         lines.append("  segment %d: %d more setting changes" % (index, len(changes) - SHOWN_SWITCHES))
+    lines.extend(report_adaptation(index, result))
+    lines.extend(report_scope(index, result))
     for mismatch in result.mismatches[: max(0, SHOWN_MISMATCHES - shown)]:
         lines.append("MISMATCH segment %d edge %d: %s" % (index, mismatch.edge, mismatch.text))
+    return lines
+
+
+def report_adaptation(index, result):
+    adaptation = result.adaptation
+    if adaptation is None:
+        return []
+    lines = ["  segment %d: ADAPT_EN set at edge %d, so from slot %d on every DAC sample is "
+             "checked against the actuator with one of %d known coefficient sets"
+             % (index, adaptation.edge, adaptation.lo, len(adaptation.known))]
+    for entry in adaptation.known:
+        lines.append("  segment %d: coefficient set %d: %s" % (index, entry.index, entry.label))
+    for run in adaptation.runs[:SHOWN_RUNS]:
+        switch = ""
+        if run.lo > adaptation.lo:
+            switch = (", switched at slot %d" % run.lo if run.earliest == run.lo
+                      else ", switched at a slot in %d..%d" % (run.earliest, run.lo))
+        lines.append("  segment %d: slots %d..%d use coefficient set %d%s"
+                     % (index, run.lo, run.hi - 1, run.known, switch))
+    if len(adaptation.runs) > SHOWN_RUNS:
+        lines.append("  segment %d: %d more runs" % (index, len(adaptation.runs) - SHOWN_RUNS))
+    if adaptation.unexplained:
+        lines.append("  segment %d: %d observed slots are explained by no known set"
+                     % (index, adaptation.unexplained))
+    return lines
+
+
+def report_scope(index, result):
+    segment = result.segment
+    control = result.control
+    unsure = sum(1 for _, expected, _ in control.writes + control.reads if expected is None)
+    responses = len(control.writes) + len(control.reads) - unsure
+    values = len(control.reads) - sum(control.unchecked.values())
+    lines = ["  segment %d: checked: %d DAC records bit-exactly, s_axis_tready, %d APB "
+             "responses and %d read values" % (index, len(segment.dac_valid), responses, values)]
+    skipped = ["%d %s" % (count, reason) for reason, count in sorted(control.unchecked.items())]
+    if unsure:
+        skipped.append("%d pslverr responses while the engine state was unknown" % unsure)
+    if control.adapt_start is not None:
+        skipped.append("STATUS bits 6 to 11 and the engine counters from edge %d"
+                       % control.adapt_start)
+        skipped.append("engine state, trial and bank tags in STATE while the engine was not "
+                       "seen idle")
+    if skipped:
+        lines.append("  segment %d: not checked: %s" % (index, ", ".join(skipped)))
     return lines
 
 
@@ -178,6 +228,12 @@ def main(argv=None):
         lines.extend(report_segment(index, result, mismatches))
         mismatches += result.mismatch_count
         uncovered.extend((index, edge, text) for edge, text in result.uncovered)
+        for extra in (check_segment(segment, params), check_windows(segment, trace.params, result)):
+            lines.extend(extra.lines)
+            for edge, text in extra.faults:
+                lines.append("MISMATCH segment %d edge %d: %s" % (index, edge, text))
+            mismatches += len(extra.faults)
+            uncovered.extend((index, edge, text) for edge, text in extra.uncovered)
     for index, edge, text in uncovered[:SHOWN_MISMATCHES]:
         lines.append("NOT COVERED segment %d edge %d: %s" % (index, edge, text))
 

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import bisect
+import collections
 
 import numpy as np
 
@@ -33,15 +34,22 @@ ADDR_CAP_QUAL = 0x050
 ADDR_ADP_STAT = 0x054
 ADDR_ADP_EREF = 0x058
 ADDR_ADP_ETRIAL = 0x05C
+ADDR_ADP_GINV = 0x060
+ADDR_ADP_PREF = 0x064
+ADDR_ADP_PTRIAL = 0x068
+ADDR_ADP_DELAY = 0x06C
 ADDR_CNT_BASE = 0x080
 ADDR_CAR_BASE = 0x100
 ADDR_COEF_BASE = 0x400
 ADDR_CAP_ADDR = 0x800
 ADDR_CAP_DATA = 0x804
+ADDR_STEP_BASE = 0x900
+ADDR_STEP_END = 0xB00
 
 CAR_STRIDE = 0x20
 COEF_BANK_STRIDE = 0x200
 COEF_STRIDE = 8
+STEP_STRIDE = 8
 ADDR_MASK = 0xFFC
 
 ID_VALUE = 0x564C4450
@@ -50,7 +58,7 @@ ID_VALUE = 0x564C4450
 # Plain read-write registers: reset value and stored bits
 # -----------------------------------------------------------------------------
 PLAIN_REGISTERS = {
-    ADDR_CTRL:       ("CTRL",       0x00000001, 0x0000003F),
+    ADDR_CTRL:       ("CTRL",       0x00000001, 0x0000007F),
     ADDR_FRAME:      ("FRAME",      0x0000000F, 0x0000001F),
     ADDR_CFR_CFG:    ("CFR_CFG",    0x00044000, 0x000FFFFF),
     ADDR_LIM_CFG:    ("LIM_CFG",    0x00007FFF, 0x0000FFFF),
@@ -69,6 +77,10 @@ ENGINE_REGISTERS = {
     ADDR_ADP_STAT:   "ADP_STAT",
     ADDR_ADP_EREF:   "ADP_EREF",
     ADDR_ADP_ETRIAL: "ADP_ETRIAL",
+    ADDR_ADP_GINV:   "ADP_GINV",
+    ADDR_ADP_PREF:   "ADP_PREF",
+    ADDR_ADP_PTRIAL: "ADP_PTRIAL",
+    ADDR_ADP_DELAY:  "ADP_DELAY",
 }
 
 COUNTER_NAMES = (
@@ -80,6 +92,7 @@ CNT_UNDERFLOW = 0
 CNT_UNSERVED1 = 1
 CNT_UNSERVED2 = 2
 CNT_LIM_CLIP = 3
+CNT_FIRST_ENGINE = 4
 
 SHADOW_MASKS = (0xFFFFFFFF, 0x00000031, 0x0000FFFF)
 
@@ -105,6 +118,8 @@ ST_LIM_CLIP = 2
 ST_COMMIT_DONE = 3
 ST_SWAP_DONE = 13
 STATUS_MASK = 0x3FFF
+# CAP_REJECT, REJ_LIMIT, SOLVE_FAIL, ROLLBACK, ACCEPT and ITER_DONE
+STATUS_ENGINE = 0x0FC0
 
 STATE_COMMIT_PEND = 1 << 0
 STATE_SYNTH_BUSY = 1 << 1
@@ -112,7 +127,12 @@ STATE_PULSE_BANK = 1 << 2
 STATE_PULSE_VALID = 1 << 3
 STATE_COEF_ACTIVE = 1 << 4
 STATE_COEF_COMMIT = 1 << 5
+STATE_TRIAL = 1 << 6
 STATE_HOST_LOADED = 8
+STATE_ENGINE_SHIFT = 12
+STATE_ENGINE_MASK = 0xF
+STATE_ENGINE_BITS = STATE_ENGINE_MASK << STATE_ENGINE_SHIFT
+STATE_BANK_BITS = STATE_COEF_ACTIVE | STATE_COEF_COMMIT | STATE_TRIAL | 3 << STATE_HOST_LOADED
 
 CFR_EFF_ACTIVE = 1 << 20
 CFR_EFF_BANK = 1 << 21
@@ -121,12 +141,19 @@ CFR_EFF_VALID = 1 << 22
 COUNT_MAX = 0x7FFFFFFF
 COUNT_OVERFLOW = 1 << 31
 
+CAPTURE_HISTORY = 8
+CAPTURE_RAW_EXTRA = 88
+RAW_BITS = 14
+
 # -----------------------------------------------------------------------------
 # Timing rules
 # -----------------------------------------------------------------------------
 SWITCH_EARLY = 420
 SWITCH_LATE = 20
 COMMIT_BOUND = 3072
+# A STATE read this many edges after ADAPT_EN was cleared samples the engine
+# after the clear.
+RESYNC_DELAY = 4
 # Read data comes from state sampled one to three edges before completion.
 READ_SAMPLE = (3, 2, 1)
 COUNTER_SAMPLE = 2
@@ -261,6 +288,22 @@ class Expect:
         return text
 
 
+class SignExtended:
+    """Raw feedback word: I and Q sign-extended from 14 bits."""
+
+    def accepts(self, seen):
+        return all(_extends(seen >> shift & 0xFFFF) for shift in (0, 16))
+
+    @staticmethod
+    def show():
+        return "14-bit I and Q sign-extended to 16 bits"
+
+
+def _extends(half):
+    top = half >> (RAW_BITS - 1)
+    return top in (0, (1 << (17 - RAW_BITS)) - 1)
+
+
 class Commit:
     def __init__(self, edge, candidates, choice, bank, version, carriers, weights, valid):
         self.edge = edge
@@ -300,10 +343,24 @@ class ControlModel:
         self.changes = []
         self.pulses = {0: None}
         self.coef_sets = {0: identity_set(params.order, params.memory)}
+        self.set_labels = {0: "identity set loaded by reset"}
+        self.next_version = 1
         self.status_clears = [[] for _ in range(STATUS_MASK.bit_length())]
         self.counter_clears = [[] for _ in COUNTER_NAMES]
         self.writes = []
         self.reads = []
+
+        self.adapt_start = None
+        self.adapt_clear = None
+        self.engine_unknown = False
+        self.coef_known = np.ones((2, params.order, params.memory), dtype=bool)
+        self.resyncs = []
+        self.unchecked = collections.Counter()
+        self.episode = None
+        self.engine_settling = False
+        self.engine_busy_seen = False
+        self.mode_changes = []
+        self.held_settings = []
 
     # -------------------------------------------------------------------------
     # Commit state seen at an edge
@@ -339,6 +396,10 @@ class ControlModel:
             return ("status", addr)
         if addr == ADDR_CAP_DATA:
             return ("capdata", addr)
+        if ADDR_STEP_BASE <= addr < ADDR_STEP_END:
+            column, offset = divmod(addr - ADDR_STEP_BASE, STEP_STRIDE)
+            if column < self.params.order * self.params.memory:
+                return ("step", (column, offset // 4))
         if ADDR_CNT_BASE <= addr < ADDR_CNT_BASE + 4 * len(COUNTER_NAMES):
             return ("counter", (addr - ADDR_CNT_BASE) // 4)
         if ADDR_CAR_BASE <= addr < ADDR_CAR_BASE + CAR_STRIDE * self.params.carriers:
@@ -367,7 +428,7 @@ class ControlModel:
         edge = record.edge
         expected = 0
         note = ""
-        if kind in ("readonly", "capdata", "unmapped"):
+        if kind in ("readonly", "capdata", "step", "unmapped"):
             expected = 1
         elif kind == "plain":
             self.write_plain(where, record)
@@ -398,8 +459,18 @@ class ControlModel:
                 self.changes.append((edge, "bypass", bool(value & CTRL_BYPASS)))
             if (old ^ value) & CTRL_LIM_EN:
                 self.changes.append((edge, "limiter", bool(value & CTRL_LIM_EN)))
+            if value & ~old & CTRL_ADAPT_EN:
+                self.start_adaptation(edge)
+            if old & ~value & CTRL_ADAPT_EN:
+                self.stop_adaptation(edge)
+            if value & ~old & CTRL_BYPASS:
+                self.mode_changes.append((edge, "DPD bypass entered"))
+            if (old ^ value) & CTRL_CFR_EN and old & CTRL_ADAPT_EN:
+                self.held_settings.append((edge, "CFR_EN"))
         elif addr == ADDR_CFR_CFG:
             self.cfr_cfg.add(edge, value)
+            if old != value and self.plain[ADDR_CTRL] & CTRL_ADAPT_EN:
+                self.held_settings.append((edge, "CFR_CFG"))
         elif addr == ADDR_LIM_CFG and old != value:
             self.changes.append((edge, "limit", value))
 
@@ -418,6 +489,12 @@ class ControlModel:
         bank, k, lag = where
         if self.plain[ADDR_CTRL] & CTRL_ADAPT_EN:
             return 1, "coefficient write with ADAPT_EN set"
+        if self.engine_unknown or self.engine_busy_seen:
+            # Engine state and bank tags are not known until STATE shows the
+            # engine idle, so the response of the trace is taken.
+            if not record.err:
+                self.store_coef(bank, k, lag, record)
+            return None, "engine state unknown"
         if bank == self.coef_bank:
             return 1, "coefficient write to the active bank"
         expected = 0
@@ -429,10 +506,14 @@ class ControlModel:
             note = "write to the bank just swapped out"
             if record.err:
                 return expected, note
+        self.store_coef(bank, k, lag, record)
+        return expected, note
+
+    def store_coef(self, bank, k, lag, record):
         old = int(self.coef[bank, k, lag])
         self.coef[bank, k, lag] = merge(old, record.data, record.strobe)
+        self.coef_known[bank, k, lag] |= (record.strobe & 0xF) == 0xF
         self.host_loaded[bank] = True
-        return expected, note
 
     def command(self, record):
         bits = record.data & strobe_mask(record.strobe) & (CMD_COMMIT | CMD_SWAP)
@@ -440,19 +521,60 @@ class ControlModel:
         refused = []
         if bits & CMD_COMMIT and self.pending(edge - 1):
             refused.append("COMMIT while COMMIT_PEND")
+        unsure = False
         if bits & CMD_SWAP:
             idle = 1 - self.coef_bank
             if self.plain[ADDR_CTRL] & CTRL_ADAPT_EN:
                 refused.append("SWAP with ADAPT_EN set")
+            elif self.engine_unknown or self.engine_busy_seen:
+                unsure = True
             elif not self.host_loaded[idle]:
                 refused.append("SWAP with the idle bank not host-loaded")
         if refused:
             return 1, ", ".join(refused)
+        if unsure and record.err:
+            return None, "SWAP while the engine state is unknown"
         if bits & CMD_COMMIT:
             self.start_commit(edge)
+            if self.adapt_start is not None:
+                self.mode_changes.append((edge, "carrier commit"))
         if bits & CMD_SWAP:
             self.start_swap(edge)
-        return 0, ""
+            self.mode_changes.append((edge, "host swap"))
+        return (None, "SWAP while the engine state is unknown") if unsure else (0, "")
+
+    def start_adaptation(self, edge):
+        first_frame = self.frames.next_start(edge + 2)
+        self.episode = (first_frame, self.adapt_start, self.engine_unknown, self.coef_known.copy())
+        if self.adapt_start is None:
+            self.adapt_start = edge
+        self.engine_unknown = True
+        self.engine_settling = False
+        self.engine_busy_seen = False
+        self.coef_known[:] = False
+
+    def stop_adaptation(self, edge):
+        first_frame, adapt_start, engine_unknown, coef_known = self.episode
+        if edge < first_frame - 1:
+            # Cleared before the first frame start that could begin a capture:
+            # the engine never left its wait, so nothing it owns has changed.
+            # STATE may still show the wait for a few cycles.
+            self.adapt_start = adapt_start
+            self.engine_unknown = engine_unknown
+            self.coef_known = coef_known
+            self.engine_settling = True
+            return
+        self.adapt_clear = edge
+        self.mode_changes.append((edge, "ADAPT_EN cleared"))
+
+    def resync(self, record):
+        """Take the bank tags from a STATE read showing the engine idle after an ADAPT_EN clear."""
+        data = record.data
+        self.engine_unknown = False
+        self.coef_bank = (data & STATE_COEF_ACTIVE) // STATE_COEF_ACTIVE
+        self.host_loaded = [bool(data >> STATE_HOST_LOADED & 1),
+                            bool(data >> (STATE_HOST_LOADED + 1) & 1)]
+        self.resyncs.append(record.edge)
 
     def start_commit(self, edge):
         index = len(self.commits)
@@ -479,21 +601,34 @@ class ControlModel:
 
     def start_swap(self, edge):
         bank = 1 - self.coef_bank
-        version = len(self.coef_sets)
+        version = self.add_set(bank, "host set swapped in at edge %d" % edge)
+        self.coef_bank = bank
+        self.swaps.append((edge, bank, version))
+        if version is not None:
+            self.changes.append((edge, "bank", version))
+        if self.engine_unknown:
+            # Which bank was idle is not known here, so the other bank is a
+            # candidate as well.
+            self.add_set(1 - bank, "bank %d as the host left it at edge %d" % (1 - bank, edge))
+
+    def add_set(self, bank, label):
+        if not self.coef_known[bank].all():
+            return None
         words = self.coef[bank]
         coef_i = np.array([[to_signed16(int(w)) for w in row] for row in words], dtype=np.int64)
         coef_q = np.array([[to_signed16(int(w) >> 16) for w in row] for row in words], dtype=np.int64)
+        version = self.next_version
+        self.next_version += 1
         self.coef_sets[version] = (coef_i, coef_q)
-        self.coef_bank = bank
-        self.swaps.append((edge, bank, version))
-        self.changes.append((edge, "bank", version))
+        self.set_labels[version] = label
+        return version
 
     # -------------------------------------------------------------------------
     # Reads: static part now, time-dependent part in expect_read
     # -------------------------------------------------------------------------
     def read(self, record):
         kind, where = self.decode(record.addr)
-        edge = record.edge
+        expected_err = 0
         if kind == "unmapped":
             self.reads.append((record, 1, None))
             return
@@ -507,11 +642,9 @@ class ControlModel:
             elif where == ADDR_CFR_EFF:
                 payload = ("cfr_eff", None)
             elif where == ADDR_STATE:
-                static = (self.coef_bank * (STATE_COEF_ACTIVE | STATE_COEF_COMMIT)
-                          | self.host_loaded[0] << STATE_HOST_LOADED
-                          | self.host_loaded[1] << (STATE_HOST_LOADED + 1))
-                settling = STATE_COEF_ACTIVE | STATE_COEF_COMMIT if self.swap_settling(edge) else 0
-                payload = ("state", (static, settling))
+                payload = self.read_state(record)
+            elif where in ENGINE_REGISTERS and self.adapt_start is not None:
+                payload = self.not_checked("engine register reads")
             else:
                 payload = ("value", 0)
         elif kind == "cmd":
@@ -519,7 +652,10 @@ class ControlModel:
         elif kind == "status":
             payload = ("status", None)
         elif kind == "counter":
-            payload = ("counter", where)
+            if where >= CNT_FIRST_ENGINE and self.adapt_start is not None:
+                payload = self.not_checked("engine counter reads")
+            else:
+                payload = ("counter", where)
         elif kind == "carrier":
             carrier, offset = where
             if offset < 0x0C:
@@ -530,12 +666,51 @@ class ControlModel:
                 payload = ("active", where)
         elif kind == "coef":
             bank, k, lag = where
-            payload = ("value", int(self.coef[bank, k, lag]))
+            if self.coef_known[bank, k, lag]:
+                payload = ("value", int(self.coef[bank, k, lag]))
+            elif self.engine_unknown or self.plain[ADDR_CTRL] & CTRL_ADAPT_EN:
+                payload = self.not_checked("coefficient reads after engine writes")
+            else:
+                # The engine stays idle until ADAPT_EN is set again, so the value
+                # read now must also be read later.
+                self.coef[bank, k, lag] = record.data
+                self.coef_known[bank, k, lag] = True
+                payload = self.not_checked("coefficient reads after engine writes")
+        elif kind == "step":
+            expected_err = None if self.engine_unknown else 0
+            payload = self.not_checked("step window reads")
         else:
+            expected_err = None if self.engine_unknown else 0
             index = self.plain[ADDR_CAP_ADDR]
-            self.plain[ADDR_CAP_ADDR] = (index & ~0xFFFF) | ((index + 1) & 0xFFFF)
-            payload = ("capdata", None)
-        self.reads.append((record, 0, payload))
+            if (record.err if expected_err is None else expected_err) == 0:
+                self.plain[ADDR_CAP_ADDR] = (index & ~0xFFFF) | ((index + 1) & 0xFFFF)
+            payload = ("capdata", (index >> 16, index & 0xFFFF))
+            self.unchecked["capture window read values"] += 1
+        self.reads.append((record, expected_err, payload))
+
+    def not_checked(self, reason):
+        self.unchecked[reason] += 1
+        return None
+
+    def read_state(self, record):
+        edge = record.edge
+        ready = (self.engine_unknown and not self.plain[ADDR_CTRL] & CTRL_ADAPT_EN
+                 and self.adapt_clear is not None and edge >= self.adapt_clear + RESYNC_DELAY
+                 and not (record.data >> STATE_ENGINE_SHIFT) & STATE_ENGINE_MASK)
+        if ready:
+            self.resync(record)
+        waiting = 0
+        if self.engine_settling:
+            waiting = STATE_ENGINE_BITS
+            self.engine_busy_seen = bool(record.data & STATE_ENGINE_BITS)
+            self.engine_settling = self.engine_busy_seen
+        static = (self.coef_bank * (STATE_COEF_ACTIVE | STATE_COEF_COMMIT)
+                  | self.host_loaded[0] << STATE_HOST_LOADED
+                  | self.host_loaded[1] << (STATE_HOST_LOADED + 1))
+        settling = STATE_COEF_ACTIVE | STATE_COEF_COMMIT if self.swap_settling(edge) else 0
+        if self.engine_unknown:
+            settling |= STATE_BANK_BITS | STATE_ENGINE_BITS
+        return ("state", (static, settling | waiting))
 
     # -------------------------------------------------------------------------
     # Frame contexts
@@ -597,6 +772,8 @@ class ControlModel:
                 else:
                     values.append(commit.carriers[carrier][(offset - 0x0C) // 4])
             return Expect(values)
+        if kind == "capdata":
+            return self.expect_capture(*data)
         if kind == "share":
             commit = self.applied(edge)
             if any(commit.carriers[index][1] & 1 for index in range(self.params.carriers)) \
@@ -604,6 +781,16 @@ class ControlModel:
                 return None
             return Expect([0])
         return None
+
+    def expect_capture(self, memory, index):
+        sizes = {0: self.params.capture + CAPTURE_HISTORY,
+                 1: self.params.capture + CAPTURE_RAW_EXTRA,
+                 2: self.params.capture + CAPTURE_RAW_EXTRA}
+        if memory in sizes and index >= sizes[memory]:
+            return Expect([0])
+        if memory == 1:
+            return SignExtended()
+        return Expect([0], 0xFFFFFFFF)
 
     def expect_counter(self, index, edge, events):
         times, latency = events.get(index, (None, None))
@@ -656,4 +843,7 @@ class ControlModel:
                 fixed |= 1 << bit
             elif maybe:
                 either |= 1 << bit
+        if self.adapt_start is not None and sample >= self.adapt_start:
+            either |= STATUS_ENGINE
+            fixed &= ~STATUS_ENGINE
         return Expect([fixed], either)

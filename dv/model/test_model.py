@@ -6,6 +6,7 @@ import numpy as np
 import pytest
 
 import check_trace
+import newton_ref
 import registers
 from actuator import basis_terms, identity_set, volterra
 from cfr import Contexts, run_pass
@@ -343,3 +344,505 @@ def test_measurements_on_known_signals():
     carriers = [(24e6, 9.6e6)]
     spill = tone + 1e-2 * np.exp(2j * np.pi * 0.3 * np.arange(count))
     assert -45 < measure.out_of_band_dbc(tone, spill, 480e6, carriers) < -15
+
+
+# -----------------------------------------------------------------------------
+# Newton step reference
+# -----------------------------------------------------------------------------
+LAMBDA_FLOOR = 2.0 ** -9
+
+
+def hermitian_gram(columns):
+    gram = columns.conj().T @ columns
+    return gram.real, gram.imag
+
+
+def test_step_of_a_diagonal_gram_is_known():
+    diagonal = np.array([4e6, 9e8, 2.5e5, 1e10])
+    wanted = np.array([0.5 - 0.25j, -1.0j, 2.0, 0.125 + 0.5j])
+    rhs = diagonal * wanted
+    solution = newton_ref.solve_reference(np.diag(diagonal), np.zeros((4, 4)), rhs.real,
+                                          rhs.imag, 0)
+    assert solution.lam == LAMBDA_FLOOR
+    assert np.allclose(solution.delta, wanted / (1.0 + LAMBDA_FLOOR), rtol=1e-12, atol=0)
+
+
+def test_step_solves_the_equilibrated_regularized_system():
+    rng = np.random.default_rng(RNG_SEED)
+    basis = rng.integers(-3000, 3000, (400, 6)) + 1j * rng.integers(-3000, 3000, (400, 6))
+    basis[:, 3] *= 20
+    r_re, r_im = hermitian_gram(basis)
+    wanted = rng.normal(size=6) + 1j * rng.normal(size=6)
+    rhs = (r_re + 1j * r_im) @ wanted
+    solution = newton_ref.solve_reference(r_re, r_im, rhs.real, rhs.imag, 1 << 20)
+    assert solution.lam == 2.0 ** -4
+    scale = solution.scale
+    system = scale[:, None] * (r_re + 1j * r_im) * scale[None, :] + solution.lam * np.eye(6)
+    assert np.allclose(system @ (solution.delta / scale), scale * rhs, rtol=1e-12, atol=1e-9)
+    small = newton_ref.solve_reference(r_re, r_im, rhs.real, rhs.imag, 0)
+    assert np.linalg.norm(small.delta - wanted) / np.linalg.norm(wanted) < 0.05
+
+
+def test_zero_and_tiny_columns_are_left_out():
+    rng = np.random.default_rng(RNG_SEED)
+    basis = rng.normal(size=(300, 6)) + 1j * rng.normal(size=(300, 6))
+    basis[:, 2] = 0
+    r_re, r_im = hermitian_gram(basis)
+    largest = r_re.diagonal().max()
+    rhs = rng.normal(size=6) + 1j * rng.normal(size=6)
+    for power, kept in ((-21, False), (-19, True)):
+        scaled = basis.copy()
+        scaled[:, 4] *= np.sqrt(2.0 ** power * largest / r_re[4, 4])
+        s_re, s_im = hermitian_gram(scaled)
+        solution = newton_ref.solve_reference(s_re, s_im, rhs.real, rhs.imag, 0)
+        assert solution.scale[2] == 0 and solution.delta[2] == 0
+        assert (solution.scale[4] != 0) == kept
+        if not kept:
+            assert solution.delta[4] == 0
+            rest = [0, 1, 3, 5]
+            reduced = newton_ref.solve_reference(s_re[np.ix_(rest, rest)], s_im[np.ix_(rest, rest)],
+                                                 rhs.real[rest], rhs.imag[rest], 0)
+            assert np.allclose(solution.delta[rest], reduced.delta, rtol=1e-12)
+
+
+def test_near_singular_pair_is_held_by_the_lambda_floor():
+    rng = np.random.default_rng(RNG_SEED)
+    basis = rng.integers(-2000, 2000, (1024, 8)) + 1j * rng.integers(-2000, 2000, (1024, 8))
+    basis[:, 5] = basis[:, 4] + rng.integers(-1, 2, 1024)
+    r_re, r_im = hermitian_gram(basis)
+    rhs = basis.conj().T @ (rng.normal(size=1024) * 300)
+    solution = newton_ref.solve_reference(r_re, r_im, rhs.real, rhs.imag, 1)
+    assert solution.lam == LAMBDA_FLOOR
+    assert solution.pivots.min() >= LAMBDA_FLOOR * (1 - 1e-9)
+    assert solution.condition < 1.5e4
+    step = newton_ref.solve_binary32(r_re, r_im, rhs.real, rhs.imag, 1)
+    assert newton_ref.normalized_error_db(step, solution.delta) < newton_ref.TARGET_DB
+
+
+def test_error_signal_rounds_and_saturates():
+    e_i, e_q = newton_ref.error_signal([0, 0, 0, -32768], [0, 0, 0, 0],
+                                       [3, -3, 5, 32767], [0, 0, 0, 0], 8192, 0)
+    assert list(e_i) == [-2, 1, -3, -32768]
+    e_i, e_q = newton_ref.error_signal([10], [20], [100], [-50], 0, 16384)
+    assert (e_i[0], e_q[0]) == (10 - 50, 20 - 100)
+
+
+def test_gram_and_gradient_are_exact():
+    params = Params(order=3, memory=2, capture=1024)
+    u_i, u_q = random_samples(params.capture + 8, 9000.0)
+    e_i, e_q = random_samples(params.capture + 8, 700.0, seed=RNG_SEED + 1)
+    terms = [(list(map(int, i)), list(map(int, q))) for i, q in basis_terms(u_i, u_q, 3)]
+    phi_re, phi_im = newton_ref.columns(u_i, u_q, 3, 2)
+    r_re, r_im = newton_ref.gram(phi_re, phi_im)
+    g_re, g_im = newton_ref.gradient(phi_re, phi_im, e_i, e_q)
+    for p, (k_p, m_p) in enumerate([(k, m) for k in range(3) for m in range(2)]):
+        for q, (k_q, m_q) in enumerate([(k, m) for k in range(3) for m in range(2)]):
+            total = 0
+            for n in range(8, params.capture + 8):
+                a = complex(terms[k_p][0][n - m_p], terms[k_p][1][n - m_p])
+                b = complex(terms[k_q][0][n - m_q], terms[k_q][1][n - m_q])
+                total += a.conjugate() * b
+            assert (r_re[p, q], r_im[p, q]) == (total.real, total.imag)
+        gradient = sum(complex(terms[k_p][0][n - m_p], -terms[k_p][1][n - m_p])
+                       * complex(int(e_i[n]), int(e_q[n])) for n in range(8, params.capture + 8))
+        assert (g_re[p], g_im[p]) == (gradient.real, gradient.imag)
+    energy, power = newton_ref.powers(u_i, u_q, e_i, e_q)
+    assert energy == sum(int(e_i[n]) ** 2 + int(e_q[n]) ** 2 for n in range(8, 1032))
+    assert power == sum(int(u_i[n]) ** 2 + int(u_q[n]) ** 2 for n in range(8, 1032))
+
+
+def test_candidate_rounds_in_binary32():
+    coef_i, coef_q = identity_set(2, 2)
+    delta = np.array([0.25 + 0.5j, 0, -0.001, 2.5 / 1024 + 3.5j / 1024], dtype=np.complex64)
+    new_i, new_q = newton_ref.candidate(coef_i, coef_q, delta, 0x4000, 1, 2, 2)
+    assert new_i.tolist() == [[17408, 0], [-1, 2]]
+    assert new_q.tolist() == [[2048, 0], [0, 4]]
+    new_i, _ = newton_ref.candidate(coef_i, coef_q, np.full(4, 8.0), 0x7FFF, 0, 2, 2)
+    assert new_i.tolist() == [[32767, 32767], [32767, 32767]]
+
+
+# -----------------------------------------------------------------------------
+# Newton check points in a trace
+# -----------------------------------------------------------------------------
+STEP_PARAMS = Params(capture=1024)
+STEP_SLOTS = 7600
+
+
+def plant_capture(depth, rms, seed=RNG_SEED):
+    """Capture of a mildly compressing plant: u, the aligned y and gi in Q2.14."""
+    rng = np.random.default_rng(seed)
+    count = depth + 8
+    x = rng.normal(size=count) + 1j * rng.normal(size=count)
+    x = np.convolve(x, np.ones(4), mode="same")
+    x *= rms * 32768 / np.sqrt(np.mean(np.abs(x) ** 2))
+    u = np.round(x.real).astype(np.int64), np.round(x.imag).astype(np.int64)
+    unit = (u[0] + 1j * u[1]) / 32768
+    out = 0.9 * np.exp(0.2j) * (unit - 0.15 * unit * np.abs(unit) ** 2)
+    y = np.round(out.real * 32768).astype(np.int64), np.round(out.imag * 32768).astype(np.int64)
+    gain = np.vdot(unit[8:], out[8:]) / np.vdot(unit[8:], unit[8:])
+    inverse = 16384 / gain
+    return u, y, (int(round(inverse.real)), int(round(inverse.imag)))
+
+
+def word(i, q):
+    return (int(i) & 0xFFFF) | (int(q) & 0xFFFF) << 16
+
+
+def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0):
+    params = STEP_PARAMS
+    u, y, gi = plant_capture(params.capture, 0.2)
+    reference = newton_ref.StepCheck(params, u, y, gi, 0)
+    delta = newton_ref.solve_binary32(*reference.r, *reference.g, 0)
+    if edit_step:
+        delta = edit_step(delta.copy())
+    committed = identity_set(params.order, params.memory)
+    written = newton_ref.candidate(*committed, delta, 0x4000, 0, params.order, params.memory)
+
+    reads = []
+    steps = [(20, "W", 0x008, 0x51, 0xF)]
+    edge = 40
+    for memory, (part_i, part_q) in ((0, u), (2, y)):
+        steps.append((edge, "W", 0x800, memory << 16, 0xF))
+        edge += 3
+        for i, q in list(zip(part_i, part_q))[drop_reads:]:
+            steps.append((edge, "R", 0x804, 0, 0))
+            reads.append(word(i, q))
+            edge += 3
+    singles = [(0x060, word(*gi)), (0x028, 0), (0x054, 0)]
+    if kind == "eval":
+        singles += [(0x05C, newton_ref.binary32_bits(float(reference.energy))),
+                    (0x068, newton_ref.binary32_bits(float(reference.power)))]
+    for column, value in enumerate(delta):
+        singles += [(0x900 + 8 * column, newton_ref.binary32_bits(value.real)),
+                    (0x904 + 8 * column, newton_ref.binary32_bits(value.imag))]
+    for bank, (coef_i, coef_q) in ((0, committed), (1, written)):
+        for k in range(params.order):
+            for lag in range(params.memory):
+                singles.append((0x400 + 0x200 * bank + 4 * (8 * k + lag),
+                                word(coef_i[k, lag], coef_q[k, lag])))
+    for addr, value in singles:
+        steps.append((edge, "R", addr, 0, 0))
+        reads.append(value)
+        edge += 3
+
+    x_i, x_q = random_samples(STEP_SLOTS, 3000.0)
+    segment = generate(params, x_i, x_q, np.ones(STEP_SLOTS, dtype=bool), steps, read_data=reads)
+    path = tmp_path / ("%s.trace" % kind)
+    write_trace(path, segment, params, {"test": kind, "slots": STEP_SLOTS},
+                additions={edge: ["N %d %s" % (edge, kind)]})
+    return str(path)
+
+
+def test_step_check_point_passes_a_conforming_step(tmp_path, capsys):
+    assert check_trace.main([step_trace(tmp_path)]) == 0
+    text = capsys.readouterr().out
+    assert "meets the -50 dB target" in text
+    assert "candidate in bank 1 matches" in text
+    assert newton_ref.main([step_trace(tmp_path)]) == 0
+
+
+def test_step_check_point_finds_a_wrong_step(tmp_path, capsys):
+    def bend(delta):
+        delta[3] += 0.01 * np.linalg.norm(delta)
+        return delta
+    assert check_trace.main([step_trace(tmp_path, edit_step=bend)]) == 1
+    assert "MISSES the -50 dB target" in capsys.readouterr().out
+
+
+def test_step_check_point_needs_the_whole_capture(tmp_path, capsys):
+    assert check_trace.main([step_trace(tmp_path, drop_reads=1), "--quiet"]) == 2
+
+
+def test_eval_check_point_compares_powers(tmp_path, capsys):
+    path = step_trace(tmp_path, kind="eval")
+    assert check_trace.main([path]) == 0
+    assert "E_t" in capsys.readouterr().out
+    lines = []
+    for line in open(path).read().splitlines():
+        fields = line.split()
+        if fields[:1] == ["A"] and fields[2:4] == ["R", "05c"]:
+            fields[4] = "%08x" % (int(fields[4], 16) + 1)
+        lines.append(" ".join(fields))
+    (tmp_path / "eval_bad.trace").write_text("\n".join(lines) + "\n")
+    assert check_trace.main([str(tmp_path / "eval_bad.trace"), "--quiet"]) == 1
+
+
+# -----------------------------------------------------------------------------
+# DAC check while the engine adapts
+# -----------------------------------------------------------------------------
+ADAPT_SLOTS = 9000
+
+
+def random_set(rng, params):
+    coef_i = rng.integers(-300, 300, (params.order, params.memory))
+    coef_q = rng.integers(-300, 300, (params.order, params.memory))
+    coef_i[0, 0] = 15000 + rng.integers(-500, 500)
+    return coef_i, coef_q
+
+
+def bank_words(bank, coef, params, edge, kind):
+    steps, words = [], []
+    for k in range(params.order):
+        for lag in range(params.memory):
+            value = word(coef[0][k, lag], coef[1][k, lag])
+            steps.append((edge, kind, 0x400 + 0x200 * bank + 4 * (8 * k + lag),
+                          value if kind == "W" else 0, 0xF if kind == "W" else 0))
+            words.append(value)
+            edge += 3
+    return steps, words
+
+
+def adaptation_trace(tmp_path, mode):
+    """Host set swapped in, then ADAPT_EN and three sets in use, two of them read back."""
+    params = Params(capture=1024)
+    rng = np.random.default_rng(RNG_SEED)
+    sets = [random_set(rng, params) for _ in range(3)]
+    loads, _ = bank_words(1, sets[0], params, 100, "W")
+    first, first_words = bank_words(1, sets[1], params, 1000, "R")
+    second, second_words = bank_words(0, sets[2], params, 3500, "R")
+    steps = [(10, "W", 0x010, 10, 0xF)] + loads + [(190, "W", 0x00C, 2, 0xF),
+                                                  (500, "W", 0x008, 0x11, 0xF)] + first + second
+    runs = [(0, 0), (2000, 1), (3100, 0), (4000, 2)]
+    bypass = None
+    if mode == "bypass":
+        steps += [(2800, "W", 0x008, 0x15, 0xF), (3600, "W", 0x008, 0x11, 0xF)]
+        runs = [(0, 0), (2000, 1), (2450, 0), (4000, 2)]
+        bypass = (2500, 3300)
+
+    x_i, x_q = random_samples(ADAPT_SLOTS, 6000.0)
+    segment = generate(params, x_i, x_q, np.ones(ADAPT_SLOTS, dtype=bool), steps,
+                       read_data=first_words + second_words)
+    terms = basis_terms(segment.in_i, segment.in_q, params.order)
+    outputs = [volterra(terms, coef_i, coef_q, 0, ADAPT_SLOTS) for coef_i, coef_q in sets]
+    out_i = np.zeros(ADAPT_SLOTS, dtype=np.int64)
+    out_q = np.zeros(ADAPT_SLOTS, dtype=np.int64)
+    for (lo, chosen), (hi, _) in zip(runs, runs[1:] + [(ADAPT_SLOTS, 0)]):
+        out_i[lo:hi], out_q[lo:hi] = outputs[chosen][0][lo:hi], outputs[chosen][1][lo:hi]
+    if mode == "flap":
+        out_i[5000:5040], out_q[5000:5040] = outputs[1][0][5000:5040], outputs[1][1][5000:5040]
+    if mode == "mix":
+        mixed_i, mixed_q = sets[2][0].copy(), sets[2][1].copy()
+        mixed_i[0], mixed_q[0] = sets[1][0][0], sets[1][1][0]
+        out_i[6000:6001], out_q[6000:6001] = volterra(terms, mixed_i, mixed_q, 6000, 6001)
+    if bypass:
+        span = slice(*bypass)
+        out_i[span], out_q[span] = segment.in_i[span], segment.in_q[span]
+    slot = np.arange(ADAPT_SLOTS) - 482
+    index = np.maximum(slot, 0)
+    segment.dac_valid = slot >= 0
+    segment.dac_i = np.where(segment.dac_valid, out_i[index], 0)
+    segment.dac_q = np.where(segment.dac_valid, out_q[index], 0)
+    path = tmp_path / ("adapt_%s.trace" % mode)
+    write_trace(path, segment, params, {"test": "adapt_" + mode, "slots": ADAPT_SLOTS})
+    return str(path)
+
+
+def test_adaptation_sets_explain_every_sample(tmp_path, capsys):
+    assert check_trace.main([adaptation_trace(tmp_path, "good")]) == 0
+    text = capsys.readouterr().out
+    assert "coefficient set 2: bank 1 read at edges 1000..1081" in text
+    assert "slots 2000..3099 use coefficient set 2, switched at slot 2000" in text
+    assert "slots 4000..8999 use coefficient set 3, switched at slot 4000" in text
+    assert "not checked: " in text
+
+
+def test_adaptation_finds_a_set_switched_back_at_once(tmp_path, capsys):
+    assert check_trace.main([adaptation_trace(tmp_path, "flap")]) == 1
+    assert "coefficient set 2 in use for only 40 slots" in capsys.readouterr().out
+
+
+def test_adaptation_finds_a_slot_that_mixes_banks(tmp_path, capsys):
+    assert check_trace.main([adaptation_trace(tmp_path, "mix")]) == 1
+    text = capsys.readouterr().out
+    assert "1 observed slots are explained by no known set" in text
+    assert "MISMATCH segment 0 edge 6482" in text
+
+
+def test_rollback_just_before_a_bypass_switch(tmp_path, capsys):
+    assert check_trace.main([adaptation_trace(tmp_path, "bypass")]) == 0
+    text = capsys.readouterr().out
+    assert "slots 2450..3999 use coefficient set 0, switched at slot 2450" in text
+    assert "bypass change at edge 2800: switch slot S=2500" in text
+
+
+# -----------------------------------------------------------------------------
+# Registers of the adaptation loop
+# -----------------------------------------------------------------------------
+def test_engine_registers_and_windows_without_adaptation():
+    params = Params(order=3, memory=2)
+    records = [write(3, 0x008, 0x41), read(6, 0x008), read(9, 0x060), read(12, 0x06C),
+               read(15, 0x900), read(18, 0x92C), read(21, 0x930), read(24, 0x934),
+               write(27, 0x900, 1), write(30, 0x800, 0x1000A), read(33, 0x804),
+               read(36, 0x804), write(39, 0x800, 4096 + 8), read(42, 0x804)]
+    control = control_with(records, params)
+    table = control.frame_contexts(100)
+    assert [err for _, err, _ in control.reads] == [0, 0, 0, 0, 0, 1, 1, 0, 0, 0]
+    assert control.writes[1][1] == 1
+    values = {record.edge: control.expect_read(record, payload, {}, table)
+              for record, _, payload in control.reads if payload is not None}
+    assert values[6].accepts(0x41) and values[9].accepts(0) and values[12].accepts(0)
+    assert values[33].accepts(0xFFFFE001) and not values[33].accepts(0x00004001)
+    assert values[42].accepts(0) and not values[42].accepts(1)
+    assert control.plain[0x800] == 0x00001009
+
+
+def test_engine_state_known_again_once_seen_idle():
+    idle_bank1 = 1 << 4 | 1 << 5
+    records = [write(2, 0x010, 10), write(5, 0x008, 0x11), write(2000, 0x600, 5),
+               write(2003, 0x00C, 2), write(2006, 0x008, 0x01), write(2009, 0x604, 7),
+               write(2012, 0x00C, 2), read(2020, 0x028), read(2023, 0x400), read(2026, 0x400),
+               write(2500, 0x600, 9), write(2503, 0x404, 9)]
+    for record, err in zip(records, (0, 0, 1, 1, 0, 0, 0, 0, 0, 0, 1, 0)):
+        record.err = err
+    records[7].data = idle_bank1
+    records[8].data = 0x1234
+    control = control_with(records, last_edge=3000)
+    assert [expected for _, expected, _ in control.writes] == [0, 0, 1, 1, 0, None, None, 1, 0]
+    assert control.resyncs == [2020] and control.coef_bank == 1
+    assert control.reads[1][2] is None and control.reads[2][2] == ("value", 0x1234)
+
+
+def test_adapt_enable_without_a_frame_start_changes_nothing():
+    records = [write(5, 0x600, 5), write(8, 0x008, 0x11), write(11, 0x008, 0x01),
+               write(14, 0x00C, 2)]
+    control = control_with(records)
+    assert [expected for _, expected, _ in control.writes] == [0, 0, 0, 0]
+    assert control.adapt_start is None and control.coef_bank == 1
+
+
+# -----------------------------------------------------------------------------
+# Target measurements
+# -----------------------------------------------------------------------------
+RATE = 480e6
+
+
+def shaped_carrier(count, centre, symbol_rate, seed):
+    """QPSK carrier with root-raised-cosine pulses, unit mean power."""
+    rng = np.random.default_rng(seed)
+    import measure
+
+    spacing = int(round(RATE / symbol_rate))
+    length = count // spacing + 1
+    symbols = rng.choice([-1, 1], length) + 1j * rng.choice([-1, 1], length)
+    train = np.zeros(len(symbols) * spacing, dtype=np.complex128)
+    train[::spacing] = symbols
+    taps = measure.rrc_taps(measure.ROLLOFF, spacing, span=80)
+    signal = np.convolve(train, taps, mode="same")[:count]
+    signal *= np.exp(2j * np.pi * centre / RATE * np.arange(count))
+    return signal / np.sqrt(np.mean(np.abs(signal) ** 2))
+
+
+def test_acpr_of_a_known_spectrum():
+    pytest.importorskip("scipy")
+    import measure
+
+    count = 1 << 17
+    layout = [(-60e6, 9.6e6), (-49.44e6, 9.6e6), (40e6, 19.2e6)]
+    signal = sum(shaped_carrier(count, centre, rate, seed)
+                 for seed, (centre, rate) in enumerate(layout))
+    width = measure.channel_bandwidth(9.6e6)
+    leak = shaped_carrier(count, -60e6 - width, 9.6e6, 7) * 10 ** (-30 / 20)
+    results = measure.carrier_channels(signal + leak, RATE, layout)
+    named = {(result.carrier, result.side, result.distance): result.dbc for result in results}
+    assert abs(named[(0, "lower", 1)] - (-30.0)) < 0.5
+    assert (0, "upper", 1) not in named and (1, "lower", 1) not in named
+    assert named[(2, "upper", 1)] < -40
+    worst = measure.worst_channel(results, 1)
+    assert (worst.carrier, worst.side) == (0, "lower")
+
+
+def test_block_acpr_of_a_known_spectrum():
+    pytest.importorskip("scipy")
+    import measure
+
+    count = 1 << 17
+    layout = [(-20e6, 9.6e6), (0.0, 9.6e6)]
+    centre, width = measure.block_channel(layout)
+    assert abs(centre + 10e6) < 1 and abs(width - 30.56e6) < 1
+    block = sum(shaped_carrier(count, middle, rate, seed)
+                for seed, (middle, rate) in enumerate(layout))
+    freq = np.fft.fftfreq(count, 1 / RATE)
+    noise = np.fft.fft(np.random.default_rng(RNG_SEED).normal(size=(count, 2)) @ np.array([1, 1j]))
+    noise[np.abs(freq - (centre - width)) > width / 2] = 0
+    noise = np.fft.ifft(noise)
+    noise *= np.sqrt(np.mean(np.abs(block) ** 2) / np.mean(np.abs(noise) ** 2)) * 10 ** (-35 / 20)
+    assert abs(measure.block_acpr(block + noise, RATE, layout) + 35.0) < 0.5
+    assert measure.block_acpr(block, RATE, layout) < -45
+    assert measure.block_acpr(block, RATE, layout, distance=2) < -50
+    assert measure.block_acpr(block, RATE, [(-200e6, 38.4e6), (200e6, 38.4e6)]) is None
+
+
+def test_papr_of_gaussian_noise_at_1e4():
+    import measure
+
+    rng = np.random.default_rng(RNG_SEED)
+    noise = rng.normal(size=1 << 20) + 1j * rng.normal(size=1 << 20)
+    assert abs(measure.papr_db(noise) - 10 * np.log10(np.log(1e4))) < 0.15
+    assert measure.enough_for_ccdf(100000) and not measure.enough_for_ccdf(99999)
+
+
+def test_evm_after_delay_and_gain():
+    import measure
+
+    count, lag = 1 << 15, 137.4
+    reference = shaped_carrier(count + 512, 10e6, 38.4e6, 3)
+    size = 1 << 17
+    freq = np.fft.fftfreq(size)
+    delayed = np.fft.ifft(np.fft.fft(reference, size) * np.exp(-2j * np.pi * freq * lag))
+    noise = np.random.default_rng(RNG_SEED).normal(size=(count, 2)) @ np.array([1, 1j])
+    output = 0.7 * np.exp(0.4j) * delayed[512:512 + count] + 0.007 / np.sqrt(2) * noise
+    found = measure.aligned_evm(reference[:count + 512], output, 512)
+    assert abs(found.lag - lag) < 0.01
+    assert abs(found.evm_percent - 1.0) < 0.05
+
+
+def measured_trace(tmp_path, targets, name):
+    count = 40000
+    layout = [(-30e6, 9.6e6), (20e6, 19.2e6)]
+    signal = 0.1 * sum(shaped_carrier(count, centre, rate, seed)
+                       for seed, (centre, rate) in enumerate(layout))
+    x_i = np.round(signal.real * 32768).astype(np.int64)
+    x_q = np.round(signal.imag * 32768).astype(np.int64)
+    segment = generate(Params(), x_i, x_q, np.ones(count, dtype=bool), [])
+    plant_delay = 130
+    slots = np.arange(count) - 482 - plant_delay
+    source = np.where(slots >= 0, x_i[np.maximum(slots, 0)] + 1j * x_q[np.maximum(slots, 0)], 0)
+    plant = 0.8j * source / 32768 + 1e-4 * np.random.default_rng(RNG_SEED).normal(size=count)
+    early = np.arange(count) < 21000
+    plant[early] -= 3.0 * plant[early] * np.abs(plant[early]) ** 2
+    additions = {edge: ["Y %d %.9f %.9f" % (edge, value.real, value.imag)]
+                 for edge, value in enumerate(plant) if edge >= 2000}
+    trailer = ["M early 2000 20999", "M late 21000 %d" % (count - 1), "M short 2000 3000"] + targets
+    path = tmp_path / name
+    write_trace(path, segment, Params(), {"test": "measure", "carrier_0": "-30 9.6",
+                                          "carrier_1": "20 19.2"}, additions, trailer)
+    return str(path)
+
+
+def test_targets_on_measurement_windows(tmp_path, capsys):
+    pytest.importorskip("scipy")
+    met = measured_trace(tmp_path, ["T late acpr < -40", "T late evm <= 1", "T late acpr < early"],
+                         "met.trace")
+    assert check_trace.main([met]) == 0
+    text = capsys.readouterr().out
+    assert "TARGET segment 0 T late acpr < -40" in text and "plant delay 130.00" in text
+    missed = measured_trace(tmp_path, ["T late acpr < -70"], "missed.trace")
+    assert check_trace.main([missed, "--quiet"]) == 1
+    for target in ("T short papr < 8", "T short acpr < -40"):
+        short = measured_trace(tmp_path, [target], "short.trace")
+        assert check_trace.main([short, "--quiet"]) == 2
+
+
+def test_engine_wait_may_show_after_a_short_adapt_enable():
+    loaded, waiting = 1 << 9, 1 << 12
+    records = [write(5, 0x600, 5), write(8, 0x008, 0x11), write(11, 0x008, 0x01),
+               read(14, 0x028), write(17, 0x00C, 2), read(20, 0x028), read(23, 0x028)]
+    records[3].data = loaded | waiting
+    records[4].err = 1
+    records[6].data = loaded
+    control = control_with(records)
+    assert [expected for _, expected, _ in control.writes] == [0, 0, 0, None]
+    table = control.frame_contexts(100)
+    state = [control.expect_read(record, payload, {}, table) for record, _, payload in control.reads]
+    assert state[0].accepts(loaded | waiting) and state[2].accepts(loaded)
+    assert not state[2].accepts(loaded | waiting)

@@ -11,6 +11,8 @@ import numpy as np
 # -----------------------------------------------------------------------------
 INPUT_FIELDS = 5
 DAC_FIELDS = 4
+CHECKPOINT_KINDS = ("step", "eval")
+TARGET_OPS = ("<", "<=")
 SAMPLE_MIN = -32768
 SAMPLE_MAX = 32767
 
@@ -32,6 +34,36 @@ class ApbRecord:
         self.line = line
 
 
+class Checkpoint:
+    __slots__ = ("edge", "kind", "line")
+
+    def __init__(self, edge, kind, line):
+        self.edge = edge
+        self.kind = kind
+        self.line = line
+
+
+class Window:
+    __slots__ = ("name", "first", "last", "line")
+
+    def __init__(self, name, first, last, line):
+        self.name = name
+        self.first = first
+        self.last = last
+        self.line = line
+
+
+class Target:
+    __slots__ = ("window", "metric", "op", "limit", "line")
+
+    def __init__(self, window, metric, op, limit, line):
+        self.window = window
+        self.metric = metric
+        self.op = op
+        self.limit = limit
+        self.line = line
+
+
 class Segment:
     def __init__(self, index, line):
         self.index = index
@@ -40,7 +72,12 @@ class Segment:
         self.dac_rows = []
         self.input_lines = []
         self.dac_lines = []
+        self.plant_rows = []
+        self.plant_lines = []
         self.apb = []
+        self.checkpoints = []
+        self.windows = []
+        self.targets = []
         self.reset_edge = None
 
     def finish(self):
@@ -54,7 +91,9 @@ class Segment:
         self.dac_valid = dac[:, 0].astype(bool)
         self.dac_i = dac[:, 1]
         self.dac_q = dac[:, 2]
+        self.plant_edge, self.plant = _parse_plant(self.plant_rows, self.plant_lines)
         del self.input_rows, self.dac_rows, self.input_lines, self.dac_lines
+        del self.plant_rows, self.plant_lines
 
     @property
     def slots(self):
@@ -118,6 +157,34 @@ def _parse_block(rows, numbers, fields, tag):
     raise TraceError("%s records could not be read" % tag)
 
 
+def _parse_plant(rows, numbers):
+    if not rows:
+        return np.zeros(0, dtype=np.int64), np.zeros(0, dtype=np.complex128)
+    text = " ".join(row[2:] for row in rows)
+    try:
+        with warnings.catch_warnings():
+            warnings.simplefilter("error")
+            values = np.fromstring(text, dtype=np.float64, sep=" ")
+    except (ValueError, DeprecationWarning):
+        values = np.zeros(0, dtype=np.float64)
+    if values.size != 3 * len(rows) or not np.isfinite(values).all():
+        for row, number in zip(rows, numbers):
+            parts = row.split()
+            try:
+                if len(parts) != 4 or int(parts[1]) < 0:
+                    raise ValueError
+                if not all(np.isfinite(float(part)) for part in parts[2:]):
+                    raise ValueError
+            except ValueError:
+                raise TraceError("line %d: malformed Y record" % number) from None
+        raise TraceError("Y records could not be read")
+    table = values.reshape(len(rows), 3)
+    edges = table[:, 0].astype(np.int64)
+    if not np.array_equal(edges, table[:, 0]) or (np.diff(edges) <= 0).any():
+        raise TraceError("Y record edges are not whole and increasing")
+    return edges, table[:, 1] + 1j * table[:, 2]
+
+
 def _number(text, base=10):
     try:
         return int(text, base)
@@ -152,6 +219,12 @@ def read_trace(path):
             segment.dac_rows.append(line)
             segment.dac_lines.append(number)
             continue
+        if tag == "Y ":
+            if segment is None:
+                raise TraceError("line %d: Y record before the first R record" % number)
+            segment.plant_rows.append(line)
+            segment.plant_lines.append(number)
+            continue
         fields = line.split()
         if not fields:
             continue
@@ -185,6 +258,24 @@ def read_trace(path):
                     raise TraceError("malformed X record")
                 edge = _number(fields[1])
                 segment.reset_edge = edge
+            elif tag == "N":
+                if segment is None or len(fields) != 3 or fields[2] not in CHECKPOINT_KINDS:
+                    raise TraceError("malformed N record")
+                edge = _number(fields[1])
+                segment.checkpoints.append(Checkpoint(edge, fields[2], number))
+            elif tag == "M":
+                if segment is None or len(fields) != 4:
+                    raise TraceError("malformed M record")
+                first, last = _number(fields[2]), _number(fields[3])
+                if not 0 <= first < last:
+                    raise TraceError("M record needs 0 <= first < last")
+                segment.windows.append(Window(fields[1], first, last, number))
+                continue
+            elif tag == "T":
+                if segment is None or len(fields) != 5 or fields[3] not in TARGET_OPS:
+                    raise TraceError("malformed T record")
+                segment.targets.append(Target(fields[1], fields[2], fields[3], fields[4], number))
+                continue
             elif tag == "C":
                 continue
             else:

@@ -36,9 +36,18 @@ def build_segment(params, in_i, in_q, tvalid, program):
     return segment
 
 
-def generate(params, in_i, in_q, tvalid, program, offset=-400, decisions=()):
-    """Return the segment with DAC records, APB responses and read data filled in."""
+def generate(params, in_i, in_q, tvalid, program, offset=-400, decisions=(), read_data=None):
+    """Return the segment with DAC records, APB responses and read data filled in.
+
+    read_data, when given, is the data of every read in order, for reads the
+    model cannot predict (capture, step window and engine-written banks).
+    """
     segment = build_segment(params, in_i, in_q, tvalid, program)
+    given = iter(read_data or ())
+    preset = {}
+    for record in segment.apb:
+        if not record.write and read_data is not None:
+            record.data = preset[id(record)] = next(given)
     model = Evaluation(segment, params, decisions, offset=offset)
     slots = segment.slots
     edges = np.arange(slots)
@@ -51,16 +60,19 @@ def generate(params, in_i, in_q, tvalid, program, offset=-400, decisions=()):
     for record, expected, _ in model.control.writes:
         record.err = expected or 0
     for record, expected_err, payload in model.control.reads:
-        record.err = expected_err
+        record.err = expected_err or 0
         record.data = 0
-        if payload is not None and not expected_err:
+        if id(record) in preset:
+            record.data = preset[id(record)]
+        elif payload is not None and not expected_err:
             expect = model.control.expect_read(record, payload, model.events, model.table)
             if expect is not None:
                 record.data = expect.values[0] & ~expect.dont_care & 0xFFFFFFFF
     return segment
 
 
-def write_trace(path, segment, params, extra=None):
+def write_trace(path, segment, params, extra=None, additions=None, trailer=()):
+    """additions maps an edge to records written after its D record, trailer follows the last."""
     by_edge = {}
     for record in segment.apb:
         by_edge.setdefault(record.edge, []).append(record)
@@ -90,4 +102,6 @@ def write_trace(path, segment, params, extra=None):
                 else:
                     lines.append("A %d R %03x %08x - %d" % (edge, record.addr, record.data, record.err))
             lines.append("D %d %d %d %d" % (edge, dac_v[edge], dac_i[edge], dac_q[edge]))
+            lines.extend((additions or {}).get(edge, ()))
+        lines.extend(trailer)
         handle.write("\n".join(lines) + "\n")

@@ -1,0 +1,155 @@
+# =============================================================================
+# newton_trace.py : Newton check points of a trace against the reference
+# =============================================================================
+
+import numpy as np
+
+from newton_ref import (
+    HISTORY, TARGET_DB, StepCheck, StepError, binary32_bits, candidate, from_binary32,
+    to_signed,
+)
+from readback import (
+    ADDR_ADP_CFG, ADDR_ADP_GINV, ADDR_ADP_LAMBDA, ADDR_ADP_PTRIAL, ADDR_ADP_ETRIAL,
+    ADDR_ADP_STAT, ADDR_STATE, MEMORY_ALIGNED, MEMORY_U, Readback,
+)
+
+# -----------------------------------------------------------------------------
+# Fields
+# -----------------------------------------------------------------------------
+STAT_HALVINGS_SHIFT = 16
+STAT_HALVINGS_MASK = 0xF
+STATE_COMMIT_SHIFT = 5
+MU_MASK = 0xFFFF
+SHOWN_COEFFICIENTS = 4
+
+
+class SegmentResult:
+    def __init__(self):
+        self.lines = []
+        self.faults = []
+        self.uncovered = []
+        self.checked = 0
+        self.figures = []
+
+
+def check_segment(segment, params, readback=None):
+    readback = readback or Readback(segment.apb, params)
+    result = SegmentResult()
+    previous = -1
+    for point in segment.checkpoints:
+        check_point(segment, params, readback, point, previous, result)
+        previous = point.edge
+    return result
+
+
+def check_point(segment, params, readback, point, previous, result):
+    where = "segment %d edge %d %s" % (segment.index, point.edge, point.kind)
+    size = params.capture + HISTORY
+
+    u, missing_u = readback.capture_image(MEMORY_U, previous, point.edge, size)
+    y, missing_y = readback.capture_image(MEMORY_ALIGNED, previous, point.edge, size)
+    ginv = readback.last_read(ADDR_ADP_GINV, point.edge, previous)
+    problems = []
+    if missing_u:
+        problems.append("%d samples of u not read (first index %d)"
+                        % (len(missing_u), missing_u[0]))
+    if missing_y:
+        problems.append("%d samples of aligned y not read (first index %d)"
+                        % (len(missing_y), missing_y[0]))
+    if ginv is None:
+        problems.append("ADP_GINV not read since the previous check point")
+    if problems:
+        result.uncovered.append((point.edge, "check point %s: %s" % (where, ", ".join(problems))))
+        return
+
+    gi = (to_signed(ginv, 16), to_signed(ginv >> 16, 16))
+    lambda_register = readback.value_at(ADDR_ADP_LAMBDA, point.edge)
+    try:
+        step = StepCheck(params, u, y, gi, lambda_register)
+    except (StepError, np.linalg.LinAlgError) as error:
+        result.uncovered.append((point.edge, "check point %s: %s" % (where, error)))
+        return
+    result.checked += 1
+    result.lines.append("NEWTON %s: gi (%d, %d), E %d, P %d, %s"
+                        % (where, gi[0], gi[1], step.energy, step.power, step.summary()))
+    if point.kind == "step":
+        check_step(readback, params, point, previous, step, where, result)
+    else:
+        check_powers(readback, point, previous, step, where, result)
+
+
+# -----------------------------------------------------------------------------
+# Step and candidate
+# -----------------------------------------------------------------------------
+def check_step(readback, params, point, previous, step, where, result):
+    count = params.order * params.memory
+    delta_hw = readback.step_image(previous, point.edge, count)
+    if delta_hw is None:
+        result.uncovered.append((point.edge, "check point %s: step window not read in full"
+                                 % where))
+        return
+    try:
+        error = step.error_db(delta_hw)
+    except StepError as problem:
+        result.uncovered.append((point.edge, "check point %s: %s" % (where, problem)))
+        return
+    conforming = step.binary32_error_db()
+    context = ("a binary32 solve by the specification reaches %.1f dB" % conforming
+               if conforming is not None else "a binary32 solve by the specification fails")
+    verdict = "meets" if error <= TARGET_DB else "MISSES"
+    result.lines.append("NEWTON %s: normalized step error %.1f dB %s the %.0f dB target (%s)"
+                        % (where, error, verdict, TARGET_DB, context))
+    result.figures.append(("step_error_db", error))
+    if error > TARGET_DB:
+        result.faults.append((point.edge, "step error %.1f dB above %.0f dB at %s"
+                              % (error, TARGET_DB, where)))
+    check_candidate(readback, params, point, previous, delta_hw, where, result)
+
+
+def check_candidate(readback, params, point, previous, delta_hw, where, result):
+    state = readback.last_read(ADDR_STATE, point.edge, previous)
+    if state is None:
+        result.lines.append("NEWTON %s: candidate not checked, STATE not read" % where)
+        return
+    committed_bank = (state >> STATE_COMMIT_SHIFT) & 1
+    committed = readback.latest_snapshot(committed_bank, previous, point.edge)
+    written = readback.latest_snapshot(1 - committed_bank, previous, point.edge)
+    if committed is None or written is None:
+        result.lines.append("NEWTON %s: candidate not checked, both banks must be read after "
+                            "the step" % where)
+        return
+    status = readback.last_read(ADDR_ADP_STAT, point.edge, previous)
+    halvings = 0 if status is None else (status >> STAT_HALVINGS_SHIFT) & STAT_HALVINGS_MASK
+    mu_register = readback.value_at(ADDR_ADP_CFG, point.edge) & MU_MASK
+    expect_i, expect_q = candidate(committed.coef_i, committed.coef_q, delta_hw, mu_register,
+                                   halvings, params.order, params.memory)
+    wrong = np.argwhere((expect_i != written.coef_i) | (expect_q != written.coef_q))
+    if not len(wrong):
+        result.lines.append("NEWTON %s: candidate in bank %d matches a + mu_eff*delta*2^F "
+                            "(MU %#06x, h %d) in all %d coefficients"
+                            % (where, 1 - committed_bank, mu_register, halvings, expect_i.size))
+        return
+    cases = ["a[%d][%d] expected (%d, %d) seen (%d, %d)"
+             % (k + 1, lag, expect_i[k, lag], expect_q[k, lag], written.coef_i[k, lag],
+                written.coef_q[k, lag]) for k, lag in wrong[:SHOWN_COEFFICIENTS]]
+    result.faults.append((point.edge, "candidate at %s differs in %d coefficients: %s"
+                          % (where, len(wrong), "; ".join(cases))))
+
+
+# -----------------------------------------------------------------------------
+# Error and input power of an evaluation capture
+# -----------------------------------------------------------------------------
+def check_powers(readback, point, previous, step, where, result):
+    seen_e = readback.last_read(ADDR_ADP_ETRIAL, point.edge, previous)
+    seen_p = readback.last_read(ADDR_ADP_PTRIAL, point.edge, previous)
+    if seen_e is None or seen_p is None:
+        result.uncovered.append((point.edge, "check point %s: ADP_ETRIAL and ADP_PTRIAL must "
+                                 "be read before it" % where))
+        return
+    for name, exact, seen in (("E_t", step.energy, seen_e), ("P_t", step.power, seen_p)):
+        expected = binary32_bits(float(exact))
+        if expected == seen:
+            result.lines.append("NEWTON %s: %s %08x matches %d" % (where, name, seen, exact))
+        else:
+            result.faults.append((point.edge, "%s at %s expected %08x (%d) seen %08x (%g)"
+                                  % (name, where, expected, exact, seen, from_binary32(seen))))
