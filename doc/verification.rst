@@ -8,8 +8,9 @@ Villarrica-DPD top-level test plan
 The top-level testbench (module ``tb``) drives ``vl_top`` through its ports
 alone. It is written in SystemVerilog with classes and virtual interfaces, and
 the same sources run in the team's simulator and in Verilator 5.052 with
-``--timing``. The clock runs at 480 MHz (2.083 ns). The feedback port is tied
-off with ``adc_valid`` low, because no test in this plan runs adaptation.
+``--timing``. The clock runs at 480 MHz (2.083 ns). The feedback port is
+driven by the plant models of section 1.1 in the adaptation tests and held
+with ``adc_valid`` low in every other test.
 
 All stimulus comes from one SplitMix64 generator per component, seeded from the
 test seed, so that both simulators see the same samples and transfers and
@@ -32,6 +33,12 @@ Component                Function
 ``vl_env``               recorder, trace writer, reset control, register access and
                          the testbench copy of the registers the tests drive
 ``vl_tests``             the tests of section 4
+``vl_amplifier``         memory-polynomial power amplifier with thermal memory and a
+                         gain drift (section 1.1)
+``vl_receiver``          observation receiver with fractional delay, complex gain,
+                         noise, 14-bit quantization, overdrive and ``adc_valid`` gaps
+``vl_plant``             both models in series, the ADC history of the segment and
+                         the amplifier output of the measurement windows
 ``vl_axis_chk``          bound checker for the stream input and the DAC port
 ``vl_apb_chk``           bound checker for the APB4 port
 =======================  ===============================================================
@@ -46,6 +53,80 @@ The recorder samples every port at every rising edge. Edge 0 of a reset
 segment is the first edge after reset at which ``s_axis_tready`` is high. Each
 of the following edges gives one ``I`` and one ``D`` record, and an APB
 transfer that completes at the edge gives one ``A`` record.
+
+1.1 Plant models
+----------------
+
+The amplifier and the observation receiver run in real arithmetic on every
+rising edge. The amplifier takes the DAC sample recorded at the edge, and the
+receiver drives the ADC port for the next edge. The models are written in
+``vl_tb_plant.svh`` and are off in every test outside section 4.1.
+
+The amplifier is a memory polynomial of odd orders 1, 3 and 5 with memory
+depth 3. Its input is the DAC value (full scale 1.0) times a drive factor
+that places the 1 dB compression point of the static AM/AM curve at the
+stimulus peak, the amplitude exceeded by 1e-4 of the samples at the nominal
+level of section 1.2. The output is divided by the same factor, so that the
+small-signal gain is near one. A thermal term multiplies the output by
+``1 - (0.10 + 0.05j) * Pavg``, where ``Pavg`` is a first-order average of the
+output power with a time constant of 32,768 samples. A gain drift scales the
+input, so that it also moves the amplifier further into compression. The
+coefficients ``a[k][m]`` for order ``k`` and delay ``m`` are listed below.
+
+=====  ===============  ===============  ===============
+Order  m = 0            m = 1            m = 2
+=====  ===============  ===============  ===============
+1      1.0              0.04 - 0.03j     -0.01 + 0.005j
+3      -0.15 - 0.12j    0.04 + 0.03j     -0.015j
+5      0.02 + 0.012j    -0.006           0.002j
+=====  ===============  ===============  ===============
+
+The receiver delays the amplifier output with a 24-tap Kaiser-windowed sinc
+interpolator (beta 8), applies its complex gain, adds Gaussian noise and
+rounds to 14 bits, clipping at the most positive and most negative codes. Its
+latency counts from the ``D`` record of a DAC sample to the edge at which the
+block samples the matching ADC value. The settings are listed below.
+
+===============  ==============  ==================================================
+Setting          Default         Purpose
+===============  ==============  ==================================================
+latency          130.4 samples   delay ``d`` of 2.4 with the reset ``PLANT_DELAY``
+gain, phase      0.71, 35°       ``|G|`` well inside ``GAIN_MIN`` to ``GAIN_MAX``
+noise            1.5 LSB rms     per component, before rounding
+overdrive        gain x6         clips the peaks of a capture
+noise burst      300 LSB rms     raises ``E_t`` of an evaluation capture
+gap              edge range      ``adc_valid`` low with zero data
+===============  ==============  ==================================================
+
+The testbench keeps every ADC value of the segment, so that a raw capture
+read back through the capture window can be compared with what the port
+carried.
+
+1.2 Adaptation stimulus
+-----------------------
+
+The adaptation tests loop a periodic stimulus of 8,192 samples instead of the
+modulator stream. Four carriers at -22.5, -7.5, 7.5 and 22.5 MHz with
+9.6 Msym/s each are built bin by bin from their root-raised-cosine spectra
+with random phases. A loop of the stream therefore adds no step that would
+spread into the adjacent channels. The nominal rms level is 0.16 of full
+scale, which puts the peak near 0.46. The source sends without gaps unless a
+test pauses it.
+
+The frame length is set to the stimulus period (``FRAME_LOG2`` 13), so that
+every capture records the same input and ``P_t`` equals ``P_r``. Captures of
+a signal with this spectrum that start at other offsets differ in input power
+by about 4 % rms. Most such pairs would then differ by more than
+``MARGIN/4`` (1.25 % at the reset ``MARGIN``), and the evaluation pair would
+repeat.
+
+The main channel runs from the lowest to the highest band edge of the block
+(55.56 MHz centred on 0 MHz). Each adjacent channel has the same width and is
+centred one block width away. ACPR is the worse adjacent channel against the
+main channel, from a Welch estimate with 4,096-point periodic Hann segments
+that overlap by half, as ``adjacent_channel_db`` of the model computes it. A
+measurement window holds 16,384 amplifier output samples. With the identity
+set the amplifier gives about -36 dBc.
 
 2. Trace format
 ===============
@@ -81,6 +162,61 @@ Record                                   Meaning
 its segments. The model check refuses a trace with fewer. Slot ``s`` is
 expected in the ``D`` record of edge ``s + 482``, because the port presents it
 in the cycle that starts at edge ``s + 481``.
+
+2.1 Adaptation and measurement records
+--------------------------------------
+
+Tests that run adaptation or measure targets add the records below. They are
+additive, so a trace without them is read as before. Values read back through
+APB (capture window, step window, coefficient window, ``ADP_*``) need no
+record of their own, because their ``A`` records carry them.
+
+==============================  ============================================================
+Record                          Meaning
+==============================  ============================================================
+``N e kind``                    Newton check point at edge ``e``. The ``CAP_DATA`` reads of
+                                memories 0 and 2 since the previous ``N`` record of the
+                                segment, and the last ``ADP_GINV``, ``ADP_STAT`` and
+                                ``STATE`` reads since then, describe one capture.
+                                ``kind`` is ``step`` when the step window reads since the
+                                previous ``N`` record hold the step solved from it
+                                (``STEP_ONLY``), or ``eval`` when it is the evaluation
+                                capture whose powers were read from ``ADP_ETRIAL`` and
+                                ``ADP_PTRIAL``
+``P carrier_c f r``             carrier ``c`` of the stimulus, centre ``f`` in MHz and
+                                symbol rate ``r`` in Msym/s
+``Y e i q``                     amplifier output at edge ``e``, I and Q as decimal reals
+                                with full scale 1.0, written at least for every edge of
+                                every measurement window
+``M name first last``           measurement window ``name`` over edges ``first`` to
+                                ``last``
+``T name metric op limit``      target on window ``name``: the metric compared by ``op``
+                                (``<`` or ``<=``) with a number, or with the same metric of
+                                the window named by ``limit``
+==============================  ============================================================
+
+A test that checks a step reads, while the engine is idle after the step, the
+whole of memories 0 and 2 (``CAP_DEPTH + 8`` samples each), ``ADP_GINV``,
+``ADP_STAT``, ``STATE``, the step window and both coefficient banks, and then
+writes ``N e step``.
+
+The adaptation tests also read memory 1 and ``ADP_DELAY`` at each check
+point. They write an ``N e eval`` check point after a judged trial, once
+``ADP_ETRIAL`` and ``ADP_PTRIAL`` have been read, because the memories then
+hold the evaluation capture. The only metric of their ``T`` records is
+``acpr`` in dBc, as section 1.2 defines it. Their own figures are written as
+``C figure name value`` records, and every change of ``STATE.ENGINE`` they
+see as ``C engine e state``. The model ignores both.
+
+Under adaptation the model check compares every DAC sample with the actuator
+output of one coefficient set known from the trace, as section 4 of
+"Villarrica-DPD reference model" states. A set that drives the DAC must
+therefore be read back in full through the coefficient window at some time
+in the segment, or its samples count as mismatches. The adaptation tests
+read the candidate bank after each Newton step and both banks at each check
+point. The metrics that ``T`` records can name (``acpr``, ``acpr_alt``,
+``acpr_carrier``, ``papr`` and ``evm``) are defined in its section 6, and
+``acpr`` is the block measure of section 1.2.
 
 3. Self-checks
 ==============
@@ -133,6 +269,14 @@ without gaps for ``UNDERFLOW``.
 The fair-share controller is configured with ``WEIGHT_STEP`` and ``THR_STEP``
 at zero in every CFR test, so that the weights and the threshold stay as
 committed.
+
+The tests ``recommit`` and ``thresh_edge`` also run a pass-1 peak search of
+their own on the recorded input. It implements the vectoring CORDIC, the
+window and threshold rules and the allocation to six generators of sections
+4.1, 4.2 and 4.4 of the interface specification, with the threshold and
+window in force in each frame. ``UNSERVED1`` must equal the number of
+unserved peaks it predicts. Samples of a given CORDIC magnitude are found by
+trying the integer points near a random phase at the expected radius.
 
 Every test ends with one line ``TEST <name> PASS`` or
 ``TEST <name> FAIL <reason>``. A cycle watchdog (three cycles per planned slot
@@ -190,6 +334,21 @@ Test             Stimulus and checks
                  A one-cycle reset in traffic.
 ``random_init``  Every flip-flop of ``vl_top`` starts from a random value, then reset,
                  reset values, pass-through with gaps, a commit and a coefficient set.
+``recommit``     Three carriers at rms 0.16, threshold 0.26, window 4, frames of 2,048
+                 slots. The first commit fills pulse bank 1. The second retunes two
+                 carriers with new classes and budgets and disables the third, so that
+                 CFR runs on bank 0. The third re-enables that carrier and is issued
+                 within 600 slots of the second frame start, while generators may still
+                 hold bank 1. Each commit is checked for its bound, ``COMMIT_DONE``,
+                 ``STATE`` and ``CFR_EFF``, and ``UNSERVED1`` against the peak search.
+``thresh_edge``  Isolated peaks of CORDIC magnitude ``Tc-1``, ``Tc`` and ``Tc+1``, four
+                 of each, then equal magnitudes at distances 1, ``W`` and ``W+1`` and
+                 three at spacing ``W``, at 0.6 of full scale and at ``Tc+1``. Window 1
+                 with a random threshold from 0.27 to 0.32, then window 8 with one from
+                 0.33 to 0.38. Six large peaks follow each group, so that a qualified
+                 head peak leaves one of them unserved. The isolated peaks found are
+                 written as ``C`` records, and ``UNSERVED1`` is checked against the
+                 peak search.
 ``params``       Run on five builds: ``NUM_CARRIERS`` 1, ``DPD_ORDER`` 3 and 9,
                  ``DPD_MEMORY`` 1 and 6. ``BUILD``, both coefficient banks, unmapped
                  carrier and coefficient addresses, one CFR commit and one random set.
@@ -197,6 +356,114 @@ Test             Stimulus and checks
 
 The model check verifies every DAC sample, every read value and every
 ``pslverr`` of every test bit-exactly against the interface specification.
+
+4.1 Adaptation tests
+--------------------
+
+The adaptation tests run the plant models of section 1.1 on the stimulus of
+section 1.2 with frames of 8,192 slots and the reset values of the other
+adaptation registers. While the engine runs they read ``STATE`` every 16
+cycles or so. The bank that holds neither the committed set nor a trial is
+read in one sweep as soon as the engine leaves the Gram build, solve or write
+states, so that the trace holds every set the actuator can use. After every
+judged trial the counters, ``ADP_STAT`` and the four powers are read.
+
+The checks below run in every adaptation test.
+
+==========================  ==================================================================
+Check                       Rule
+==========================  ==================================================================
+engine and trial            ``ENGINE`` is 0 to 9, and never 0 while ``TRIAL`` is set
+bank tags                   with ``TRIAL`` set the active bank is not the committed one, and
+                            without it they are equal, except within 440 edges of a change
+judgement                   a trial is rolled back exactly when
+                            ``E_t * P_r > (1 + MARGIN/65536) * E_r * P_t`` (interface
+                            specification, section 7.5), and never judged when the input
+                            powers differ by more than ``MARGIN/262144`` of ``P_r``
+captured u                  equals the input slots from one frame start, while CFR has no
+                            valid pulse bank
+raw feedback                equals the ADC values the plant drove from the cycle of section
+                            7.1 of the specification, within three edges
+delay and gain              ``ADP_DELAY`` within 0.15 sample of the plant latency less
+                            ``PLANT_DELAY``, and ``1/ADP_GINV`` within 15 % and 10° of the
+                            receiver gain
+candidate                   every coefficient of the candidate bank equals
+                            ``sat16(rne(a + mu_eff*delta*2^F))`` in binary32, from the
+                            committed set it was built from, the step window and ``h``
+==========================  ==================================================================
+
+The tests are listed below. The step error against the double-precision
+solution and the powers of an evaluation capture are checked by the model
+from the ``N`` records, and the ACPR targets from the ``T`` records.
+
+==================  ==============================================================================
+Test                Stimulus and checks
+==================  ==============================================================================
+``adapt_step``      ``STEP_ONLY`` with ``ADAPT_CONT`` clear. One capture, one step, then the
+                    engine must stay idle for three frames. ``ITER`` 1, no accept, rollback
+                    or failed solve, ``ITER_DONE`` set, bank 0 still committed and the
+                    identity set. Run again with ``+LOW_DRIVE``, a stimulus peaking at 0.15
+                    of full scale into the same amplifier drive, which gives the
+                    near-singular Gram matrix of the higher orders.
+``adapt_loop``      Two judged trials from the identity set. At least one accepted, ACPR
+                    at least 2 dB better than with the identity set, and, when the first
+                    trial was accepted, ``E_r/P_r`` of the last trial below that of the
+                    first.
+``adapt_clip``      Overdrive on the receiver from the start. ``REJ_CLIP`` counts every
+                    capture with reason 1, ``REJ_LIMIT`` stays clear after ``REJECT_LIMIT``
+                    rejections and is set after one more, with ``irq``. Then overdrive
+                    during a trial only: rolled back with both reasons of ``ADP_STAT`` at
+                    1 and ``h`` at 1.
+``adapt_rollback``  Single iterations. A noise burst on the first three evaluation
+                    captures forces three rollbacks, with ``ROLLBACK``, ``h`` and the
+                    iteration count of ``ADP_STAT`` at 1, 2 and 3. The fourth is accepted
+                    and clears both. Each candidate is checked with the ``h`` of its
+                    solve, which shows the step halving, and each evaluation capture is
+                    a check point.
+``adapt_mode``      DPD bypass set with a trial active: the trial is rolled back before
+                    the engine is idle, no capture starts and ``REJ_BYPASS`` stays for
+                    four frames, and adaptation resumes when bypass is cleared.
+                    ``ADAPT_EN`` cleared in the Gram build, and again with a trial active.
+``adapt_host``      Coefficient writes and ``CMD.SWAP`` against every bank state: refused
+                    while the engine runs, with ``ADAPT_EN`` set, on the committed and the
+                    trial bank, and swaps of an engine-written bank. One host word makes
+                    the engine's candidate swappable. An engine write clears a bank's
+                    host-loaded flag. Writes tried right after ``ADAPT_EN`` is cleared are
+                    accepted only once ``STATE`` shows the engine idle.
+``adapt_uflow``     A pause of 8 slots, 1,024 slots after the frame start, in the evaluation
+                    capture. ``REJ_UFLOW`` and ``ROLLBACK`` count one, and both reasons
+                    of ``ADP_STAT`` are 3.
+``adapt_freeze``    CFR enabled with the four carriers, and ``CMD.COMMIT`` while the Gram
+                    capture runs. No capture until ``FREEZE_FRAMES`` frames after the
+                    applying frame start, the abandoned iteration is not counted, and
+                    an iteration completes after it.
+``adapt_gap``       CFR on the four carriers at threshold 0.33 with the fair-share steps
+                    at their reset values, and ``adc_valid`` low for 8 edges, 2,000 edges
+                    into the raw window of the reference capture. ``REJ_GAP`` counts one with
+                    reason 2, no trial is swapped in, and the retried pair is judged.
+                    ``CFR_EFF``, read with every ``STATE`` poll, must not change from the
+                    last read in state 7 to the end of state 8. Changes between the
+                    rejection and the retry are counted, which shows the hold released.
+``adapt_build``     ``DPD_ORDER`` 3 and 9, ``DPD_MEMORY`` 1 and 6, ``CAP_DEPTH`` 1,024 and
+                    8,192, with ``PLANT_DELAY`` 100 and a latency of 117.7. One checked
+                    step, then one judged iteration.
+==================  ==============================================================================
+
+The target runs of ``dv/cases/targets.txt`` are listed below.
+
+================  ================================================================================
+Test              Stimulus and checks
+================  ================================================================================
+``adapt_target``  Continuous adaptation from the identity set. ACPR is measured at the start
+                  of every Gram build and must reach -45 dBc within eight judged trials.
+                  Then the amplifier drifts by 0.5 dB, four more trials run, and ACPR must
+                  again be at or below -45 dBc with adaptation stopped.
+``iter_cycles``   Continuous adaptation. After the first judged trial, the cycles spent in
+                  ``ENGINE`` states 2 to 9 over the next three trials, divided by the
+                  advance of ``ITER``, must not exceed 250,000. State 1 is the wait for a
+                  capture slot and is left out. The time of each state is written as a
+                  figure.
+================  ================================================================================
 
 5. Cover points
 ===============
@@ -222,19 +489,42 @@ read refused: <reason>                      ``regs``, ``coef``, ``params``
 coefficient bank loaded, host swap          ``coef``, ``bypass``, ``params``
 bypass on and off in traffic                ``bypass``, ``limiter``
 limiter clip                                ``limiter``
-unserved peak in pass 1 and in pass 2       ``cluster``
+unserved peak in pass 1 and in pass 2       ``cluster``, ``recommit``, ``thresh_edge``
 generators exhausted                        ``cluster``
+peaks served from pulse bank 0              ``recommit``
+commit while the old pulse bank drains      ``recommit``
+isolated peak at Tc-1, at Tc and at Tc+1    ``thresh_edge``
+tie inside the window and one slot outside  ``thresh_edge``
 input disabled in traffic                   ``underflow``
 counter clear during increments             ``underflow``
 byte strobes, counter cleared               ``regs``
 irq raised and cleared                      ``regs``
+step at default drive and at low drive      ``adapt_step``
+trial accepted                              ``adapt_loop``
+consecutive rejections beyond REJECT_LIMIT  ``adapt_clip``
+clipped evaluation capture                  ``adapt_clip``
+repeated rollbacks                          ``adapt_rollback``
+bypass with a trial active                  ``adapt_mode``
+ADAPT_EN cleared in the Gram build          ``adapt_mode``
+ADAPT_EN cleared with a trial active        ``adapt_mode``
+host write and swap against bank states     ``adapt_host``
+write accepted: <reason>                    ``adapt_host``
+underflow in an evaluation capture          ``adapt_uflow``
+carrier commit during a capture             ``adapt_freeze``
+adc_valid gap in a reference capture        ``adapt_gap``
+CFR changed while the hold was released     ``adapt_gap``
+adaptation on a non-default build           ``adapt_build``
 stream transfer, underflow, gap run          ``vl_axis_chk`` cover properties
 APB read, write, errors, strobes, no idle    ``vl_apb_chk`` cover properties
 ==========================================  ===================================================
 
 The counter overflow at ``0x7FFFFFFF`` is not reached, and a shadow write
-completes at exactly edge ``F-1`` only when a polled write lands there.
-Adaptation, the capture window and ``CAP_DATA`` reads are outside this plan.
+completes at exactly edge ``F-1`` only when a polled write lands there. The
+adaptation tests do not reach the cap of eight step halvings, a failed solve,
+the CORR and GAIN reject reasons, or requests of section 9 of the
+specification that meet in one cycle. Whether the fair-share controller moves
+the CFR state while the hold is released depends on its measurement, so that
+case is a cover point and not a check.
 
 6. Running
 ==========
@@ -244,6 +534,10 @@ Adaptation, the capture window and ``CAP_DATA`` reads are outside this plan.
 which runs every test in its own folder, checks its trace with the model, and
 ends with one line ``N passed, N failed``. The commands of the simulator come
 from ``tools/``.
+
+The long target runs are listed in ``dv/cases/targets.txt`` in the same
+format. They take millions of cycles each and are run by the same runner with
+``--list dv/cases/targets.txt``.
 
 A line of the test list holds a name, a seed and any of these options:
 ``+PLUSARG``, ``PARAMETER=value`` for a build parameter, and ``random_init``

@@ -2,8 +2,14 @@
 // vl_tb_env.svh : recorder, reset control and register access
 // ============================================================================
 
+`include "vl_tb_plant.svh"
+`include "vl_tb_adapt.svh"
+
 // Edge 0 must come by the fifth rising edge after rst_n rises mid-cycle
 localparam int RELEASE_EDGES_MAX = 5;
+
+// Slots kept for the latency check of runs longer than the slot history
+localparam int LONG_RING = 1024;
 
 class vl_env;
   virtual vl_sys_if  sys;
@@ -24,11 +30,13 @@ class vl_env;
   vl_rng             source_rng;
   vl_rng             bus_rng;
   vl_rng             test_rng;
+  vl_rng             plant_rng;
   vl_modulator       modulator;
   vl_axis_source     source;
   vl_apb_master      master;
   vl_dac_monitor     monitor;
   vl_reg_table       reg_table;
+  vl_plant           plant;
 
   function new(virtual vl_sys_if sys, virtual vl_axis_if axis, virtual vl_apb_if apb,
                int num_carriers, int dpd_order, int dpd_memory, int cap_depth,
@@ -46,10 +54,12 @@ class vl_env;
     source_rng = new(longint'(seed) * 11 + 4);
     bus_rng = new(longint'(seed) * 5 + 2);
     test_rng = new(longint'(seed) * 7 + 3);
+    plant_rng = new(longint'(seed) * 13 + 6);
     modulator = new(stimulus_rng);
     source = new(axis, source_rng);
     master = new(apb, bus_rng);
     monitor = new();
+    plant = new(plant_rng);
     reg_table = new(build_value(num_carriers, dpd_order, dpd_memory, cap_depth));
     reset_state();
   endfunction
@@ -85,6 +95,7 @@ class vl_env;
         segments++;
         trace.released();
         monitor.start_segment();
+        plant.start_segment();
         trace.comment($sformatf("edge 0 at rising edge %0d after rst_n rose", release_edges));
         if (release_edges > RELEASE_EDGES_MAX)
           tb_error($sformatf("s_axis_tready rose %0d edges after rst_n, allowed %0d",
@@ -108,6 +119,49 @@ class vl_env;
       axis.edge_num <= -1;
       apb.edge_num  <= -1;
     end
+    if (plant.enabled) drive_feedback(sys.in_segment ? segment_edge : -1);
+  endfunction
+
+  // ==========================================================================
+  // Plant: DAC sample in, ADC sample out for the next edge
+  // ==========================================================================
+  string window_name;
+  int    window_first = -1;
+  int    window_last = -1;
+  real   window_re[];
+  real   window_im[];
+  bit    window_done;
+
+  function void drive_feedback(int edge_num);
+    bit      valid;
+    shortint adc_i;
+    shortint adc_q;
+    plant.step(edge_num, sys.dac_valid === 1'b1, shortint'(sys.dac_i), shortint'(sys.dac_q), valid,
+               adc_i, adc_q);
+    sys.adc_valid <= valid;
+    sys.adc_i <= adc_i[13:0];
+    sys.adc_q <= adc_q[13:0];
+    if (edge_num >= window_first && edge_num <= window_last && window_first >= 0) begin
+      window_re[edge_num-window_first] = plant.out_re;
+      window_im[edge_num-window_first] = plant.out_im;
+      if (trace.fd != 0)
+        $fwrite(trace.fd, "Y %0d %0.7f %0.7f\n", edge_num, plant.out_re, plant.out_im);
+      if (edge_num == window_last) begin
+        window_done = 1'b1;
+        if (trace.fd != 0)
+          $fwrite(trace.fd, "M %s %0d %0d\n", window_name, window_first, window_last);
+      end
+    end
+  endfunction
+
+  // Records the amplifier output for count edges from edge first on
+  function void open_window(string name, int first, int count);
+    window_name = name;
+    window_first = first;
+    window_last = first + count - 1;
+    window_re = new[count];
+    window_im = new[count];
+    window_done = 1'b0;
   endfunction
 
   function void check_reset_outputs();
@@ -129,9 +183,11 @@ class vl_env;
     string   reason;
 
     if ($isunknown(axis.tready)) tb_error($sformatf("edge %0d: s_axis_tready unknown", edge_num));
-    if (edge_num >= MAX_EDGES) end_test($sformatf("edge %0d beyond the slot history", edge_num));
+    if (edge_num >= MAX_EDGES && !long_run)
+      end_test($sformatf("edge %0d beyond the slot history", edge_num));
     trace.input_slot(edge_num, ready, valid, in_i, in_q);
     monitor.note_slot(edge_num, ready, taken, in_i, in_q);
+    long_valid[edge_num%LONG_RING] = taken;
 
     if (apb.psel && apb.penable && apb.pready === 1'b1)
       trace.apb(edge_num, apb.pwrite, apb.paddr, apb.pwrite ? apb.pwdata : apb.prdata,
@@ -140,8 +196,25 @@ class vl_env;
     if ($isunknown({sys.dac_valid, sys.dac_i, sys.dac_q, sys.irq}))
       tb_error($sformatf("edge %0d: DAC port or irq unknown", edge_num));
     trace.dac(edge_num, sys.dac_valid, shortint'(sys.dac_i), shortint'(sys.dac_q));
-    reason = monitor.check(edge_num, sys.dac_valid, shortint'(sys.dac_i), shortint'(sys.dac_q));
+    if (edge_num - DAC_OFFSET >= MAX_EDGES) reason = check_long(edge_num);
+    else
+      reason = monitor.check(edge_num, sys.dac_valid, shortint'(sys.dac_i), shortint'(sys.dac_q));
     if (reason != "") tb_error(reason);
+  endfunction
+
+  // Past the slot history only the latency and zero checks remain
+  bit long_run;
+  bit long_valid[LONG_RING];
+
+  function string check_long(int edge_num);
+    bit expect_valid = long_valid[(edge_num-DAC_OFFSET)%LONG_RING];
+    if (sys.dac_valid != expect_valid)
+      return $sformatf("edge %0d: dac_valid %0d for slot %0d, expected %0d", edge_num,
+                       sys.dac_valid, edge_num - DAC_OFFSET, expect_valid);
+    if (!sys.dac_valid && (sys.dac_i != 0 || sys.dac_q != 0))
+      return $sformatf("edge %0d: invalid slot %0d leaves as (%0d, %0d), expected zero",
+                       edge_num, edge_num - DAC_OFFSET, shortint'(sys.dac_i), shortint'(sys.dac_q));
+    return "";
   endfunction
 
   // Edge number of the rising edge now being processed, or of the next one
@@ -320,7 +393,7 @@ class vl_env;
     int offset;
     int carrier;
     int bank;
-    if (addr == REG_CTRL) ctrl = merge_strobes(ctrl, data, strb) & 32'h3F;
+    if (addr == REG_CTRL) ctrl = merge_strobes(ctrl, data, strb) & 32'h7F;
     if (addr == REG_FRAME) begin
       frame_log2 = int'(merge_strobes(32'(frame_log2), data, strb) & 32'h1F);
       if (frame_log2 < FRAME_LOG2_MIN) frame_log2 = FRAME_LOG2_MIN;

@@ -26,6 +26,10 @@ localparam bit [11:0] REG_CAP_QUAL   = 12'h050;
 localparam bit [11:0] REG_ADP_STAT   = 12'h054;
 localparam bit [11:0] REG_ADP_EREF   = 12'h058;
 localparam bit [11:0] REG_ADP_ETRIAL = 12'h05C;
+localparam bit [11:0] REG_ADP_GINV   = 12'h060;
+localparam bit [11:0] REG_ADP_PREF   = 12'h064;
+localparam bit [11:0] REG_ADP_PTRIAL = 12'h068;
+localparam bit [11:0] REG_ADP_DELAY  = 12'h06C;
 localparam bit [11:0] REG_CAP_ADDR   = 12'h800;
 localparam bit [11:0] REG_CAP_DATA   = 12'h804;
 
@@ -166,7 +170,7 @@ class vl_reg_table;
   function new(bit [31:0] build);
     add(REG_ID, "ID", ACCESS_RO, ID_VALUE, 32'h0);
     add(REG_BUILD, "BUILD", ACCESS_RO, build, 32'h0);
-    add(REG_CTRL, "CTRL", ACCESS_RW, 32'h0000_0001, 32'h0000_003F);
+    add(REG_CTRL, "CTRL", ACCESS_RW, 32'h0000_0001, 32'h0000_007F);
     add(REG_CMD, "CMD", ACCESS_WO, 32'h0, 32'h0);
     add(REG_FRAME, "FRAME", ACCESS_RW, 32'h0000_000F, 32'h0000_001F);
     add(REG_CFR_CFG, "CFR_CFG", ACCESS_RW, 32'h0004_4000, 32'h000F_FFFF);
@@ -185,6 +189,10 @@ class vl_reg_table;
     add(REG_ADP_STAT, "ADP_STAT", ACCESS_RO, 32'h0, 32'h0);
     add(REG_ADP_EREF, "ADP_EREF", ACCESS_RO, 32'h0, 32'h0);
     add(REG_ADP_ETRIAL, "ADP_ETRIAL", ACCESS_RO, 32'h0, 32'h0);
+    add(REG_ADP_GINV, "ADP_GINV", ACCESS_RO, 32'h0, 32'h0);
+    add(REG_ADP_PREF, "ADP_PREF", ACCESS_RO, 32'h0, 32'h0);
+    add(REG_ADP_PTRIAL, "ADP_PTRIAL", ACCESS_RO, 32'h0, 32'h0);
+    add(REG_ADP_DELAY, "ADP_DELAY", ACCESS_RO, 32'h0, 32'h0);
   endfunction
 
   function int find(bit [11:0] a);

@@ -2,6 +2,30 @@
 // vl_tb_tests.svh : top-level tests
 // ============================================================================
 
+// ----------------------------------------------------------------------------
+// Threshold edge and recommit stimulus
+// ----------------------------------------------------------------------------
+localparam int  THRESH_GAIN       = 26981;
+localparam int  THRESH_SHIFT      = 12;
+localparam int  CORDIC_STEPS      = 16;
+localparam real CORDIC_SCALE      = 6.5870408;  // four times the CORDIC gain
+localparam int  PULSE_SPAN        = 255;
+localparam int  INJECT_LEAD       = 32;
+localparam int  SEARCH_TRIES      = 400;
+localparam int  SEARCH_REACH      = 4;
+localparam int  EDGE_REPEATS      = 4;
+localparam int  TIE_MEMBERS       = 3;
+localparam int  TIE_LEVEL         = 19661;      // 0.6 of full scale
+localparam int  FOLLOWER_LEVEL    = 22938;      // 0.7 of full scale
+localparam int  FOLLOWER_FIRST    = 30;
+localparam int  FOLLOWER_SPACING  = 20;
+localparam int  GROUP_SPACING     = 600;
+localparam int  THRESH_EDGE_SLOTS = 32000;
+localparam int  RECOMMIT_SLOTS    = 30000;
+localparam int  RECOMMIT_THRESH   = 8520;
+localparam int  RECOMMIT_WINDOW   = 4;
+localparam int  RECOMMIT_LEAD_MAX = 600;
+
 class vl_tests extends vl_env;
 
   function new(virtual vl_sys_if sys, virtual vl_axis_if axis, virtual vl_apb_if apb,
@@ -316,6 +340,239 @@ class vl_tests extends vl_env;
     tb_note($sformatf("UNSERVED1 %0d UNSERVED2 %0d", unserved1, unserved2));
     if (unserved1 != 0) cover_hit("unserved peak in pass 1");
     if (unserved2 != 0) cover_hit("unserved peak in pass 2");
+  endtask
+
+  // ==========================================================================
+  // Pass-1 peak search on the recorded input
+  // ==========================================================================
+  // Contexts in slot order. Slots before the first one have no active context.
+  int        context_from[$];
+  int        context_thresh[$];
+  int        context_window[$];
+
+  int        peak_slot[$];
+  bit        peak_served[$];
+  int        isolated_count[$];
+
+  bit [31:0] head_sample[$];
+  int        head_offset[$];
+
+  function int cordic_magnitude(int sample_i, int sample_q);
+    int x = 4 * sample_i;
+    int y = 4 * sample_q;
+    int x_next;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+    end
+    for (int k = 0; k < CORDIC_STEPS; k++) begin
+      if (y >= 0) begin
+        x_next = x + (y >>> k);
+        y = y - (x >>> k);
+      end else begin
+        x_next = x - (y >>> k);
+        y = y + (x >>> k);
+      end
+      x = x_next;
+    end
+    return x;
+  endfunction
+
+  function int scaled_threshold(int thresh);
+    return int'((longint'(thresh) * THRESH_GAIN) >>> THRESH_SHIFT);
+  endfunction
+
+  function void add_context(int from, int thresh, int window);
+    context_from.push_back(from);
+    context_thresh.push_back(thresh);
+    context_window.push_back(window);
+  endfunction
+
+  function int context_at(int slot);
+    int found = -1;
+    foreach (context_from[index]) if (slot >= context_from[index]) found = index;
+    return found;
+  endfunction
+
+  // Qualified peaks and their allocation to the six generators, plus the
+  // isolated peaks at Tc-1, Tc and Tc+1 of each context
+  function void predict_pass1();
+    int magnitude[];
+    int free_from[GENERATORS_PER_PASS];
+    int context_index;
+    int window;
+    int level;
+    int previous;
+    bit peak;
+    bit isolated;
+    bit served;
+
+    magnitude = new[monitor.slots];
+    foreach (magnitude[slot])
+      magnitude[slot] = cordic_magnitude(monitor.slot_i[slot], monitor.slot_q[slot]);
+    foreach (free_from[gen]) free_from[gen] = 0;
+    peak_slot.delete();
+    peak_served.delete();
+    isolated_count.delete();
+    repeat (3 * context_from.size()) isolated_count.push_back(0);
+
+    for (int n = 0; n + WINDOW_MAX < monitor.slots; n++) begin
+      context_index = context_at(n);
+      if (context_index < 0 || magnitude[n] == 0) continue;
+      window = context_window[context_index];
+      level = scaled_threshold(context_thresh[context_index]);
+
+      peak = 1'b1;
+      isolated = 1'b1;
+      for (int k = 1; k <= window; k++) begin
+        previous = (n >= k) ? magnitude[n-k] : 0;
+        if (magnitude[n] <= previous) peak = 1'b0;
+        if (magnitude[n] < magnitude[n+k]) peak = 1'b0;
+        if (magnitude[n] == magnitude[n+k]) isolated = 1'b0;
+      end
+      if (!peak) continue;
+      if (isolated && magnitude[n] >= level - 1 && magnitude[n] <= level + 1)
+        isolated_count[3*context_index+magnitude[n]-level+1]++;
+      if (magnitude[n] <= level) continue;
+
+      served = 1'b0;
+      foreach (free_from[gen]) begin
+        if (n >= free_from[gen]) begin
+          free_from[gen] = n + PULSE_SPAN;
+          served = 1'b1;
+          break;
+        end
+      end
+      peak_slot.push_back(n);
+      peak_served.push_back(served);
+    end
+  endfunction
+
+  function int count_peaks(int from, int to, bit served_only);
+    int count = 0;
+    foreach (peak_slot[index]) begin
+      if (peak_slot[index] >= from && peak_slot[index] < to && (peak_served[index] || !served_only))
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Compare UNSERVED1 with the peak search, once the source has been quiet
+  task check_unserved_prediction();
+    int unserved = count_peaks(0, OPEN_END, 1'b0) - count_peaks(0, OPEN_END, 1'b1);
+    tb_note($sformatf("pass-1 peaks predicted: %0d qualified, %0d unserved",
+                      peak_slot.size(), unserved));
+    check_counter(CNT_UNSERVED1, unserved, "UNSERVED1 against the testbench peak search");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Placed samples
+  // --------------------------------------------------------------------------
+  // Overwrites the stream ahead of the source. Offsets are exact slot
+  // distances only while the source sends without gaps.
+  function void inject(int offset, bit [31:0] sample);
+    int index = (source.position + INJECT_LEAD + offset) % source.stream_i.size();
+    source.stream_i[index] = shortint'(sample[15:0]);
+    source.stream_q[index] = shortint'(sample[31:16]);
+  endfunction
+
+  function bit [31:0] polar_sample(real radius, real angle);
+    shortint sample_i = saturate16(round_real(radius * $cos(angle)));
+    shortint sample_q = saturate16(round_real(radius * $sin(angle)));
+    return {sample_q, sample_i};
+  endfunction
+
+  // Adds samples of CORDIC magnitude target, each at a new random phase,
+  // until found holds count samples
+  function void find_samples(int target, int count, ref bit [31:0] found[$]);
+    real       radius = real'(target) / CORDIC_SCALE;
+    bit [31:0] centre;
+    int        sample_i;
+    int        sample_q;
+    bit        hit;
+    for (int attempt = 0; attempt < SEARCH_TRIES && found.size() < count; attempt++) begin
+      centre = polar_sample(radius, 2.0 * PI * test_rng.uniform());
+      hit = 1'b0;
+      for (int di = -SEARCH_REACH; di <= SEARCH_REACH && !hit; di++) begin
+        for (int dq = -SEARCH_REACH; dq <= SEARCH_REACH && !hit; dq++) begin
+          sample_i = int'(shortint'(centre[15:0])) + di;
+          sample_q = int'(shortint'(centre[31:16])) + dq;
+          if (cordic_magnitude(sample_i, sample_q) == target) begin
+            found.push_back({16'(sample_q), 16'(sample_i)});
+            hit = 1'b1;
+          end
+        end
+      end
+    end
+    if (found.size() < count)
+      tb_error($sformatf("found %0d samples of CORDIC magnitude %0d, wanted %0d", found.size(),
+                         target, count));
+  endfunction
+
+  // Each head is followed by one large peak per generator. A qualified head
+  // peak then takes a generator and leaves the last follower unserved, so its
+  // qualification shows at the output and in UNSERVED1 even when its excess
+  // rounds to zero.
+  task drive_group();
+    foreach (head_sample[index]) inject(head_offset[index], head_sample[index]);
+    for (int follower = 0; follower < GENERATORS_PER_PASS; follower++)
+      inject(FOLLOWER_FIRST + FOLLOWER_SPACING * follower,
+             polar_sample(real'(FOLLOWER_LEVEL), 2.0 * PI * test_rng.uniform()));
+    head_sample.delete();
+    head_offset.delete();
+    run_slots(GROUP_SPACING);
+  endtask
+
+  task drive_single(bit [31:0] sample);
+    head_sample.push_back(sample);
+    head_offset.push_back(0);
+    drive_group();
+  endtask
+
+  // Equal magnitudes spacing slots apart
+  task drive_tie(bit [31:0] samples[TIE_MEMBERS], int members, int spacing, int window);
+    for (int member = 0; member < members; member++) begin
+      head_sample.push_back(samples[member]);
+      head_offset.push_back(member * spacing);
+    end
+    drive_group();
+    cover_hit(spacing <= window ? "tie inside the window" : "tie one slot outside the window");
+  endtask
+
+  // Isolated peaks at Tc-1, Tc and Tc+1, then ties at a large magnitude and
+  // at Tc+1, inside the window and one slot outside it
+  task drive_threshold_edge(int thresh, int window);
+    int        level = scaled_threshold(thresh);
+    bit [31:0] below[$];
+    bit [31:0] at[$];
+    bit [31:0] above[$];
+    bit [31:0] high[$];
+    bit [31:0] tie[TIE_MEMBERS];
+    int        tie_level;
+
+    find_samples(level - 1, EDGE_REPEATS, below);
+    find_samples(level, EDGE_REPEATS, at);
+    find_samples(level + 1, EDGE_REPEATS + TIE_MEMBERS, above);
+    high.push_back(polar_sample(real'(TIE_LEVEL), 2.0 * PI * test_rng.uniform()));
+    tie_level = cordic_magnitude(int'(shortint'(high[0][15:0])), int'(shortint'(high[0][31:16])));
+    find_samples(tie_level, TIE_MEMBERS, high);
+    if (below.size() < EDGE_REPEATS || at.size() < EDGE_REPEATS ||
+        above.size() < EDGE_REPEATS + TIE_MEMBERS || high.size() < TIE_MEMBERS)
+      return;
+
+    for (int round = 0; round < EDGE_REPEATS; round++) begin
+      drive_single(below[round]);
+      drive_single(at[round]);
+      drive_single(above[round]);
+    end
+
+    for (int kind = 0; kind < 2; kind++) begin
+      foreach (tie[member]) tie[member] = (kind == 0) ? high[member] : above[EDGE_REPEATS+member];
+      drive_tie(tie, 2, 1, window);
+      drive_tie(tie, 2, window, window);
+      drive_tie(tie, 2, window + 1, window);
+      drive_tie(tie, TIE_MEMBERS, window, window);
+    end
   endtask
 
   // ==========================================================================
@@ -787,7 +1044,7 @@ class vl_tests extends vl_env;
     cover_hit("irq raised and cleared");
 
     // unmapped addresses
-    unmapped = '{12'h034, 12'h038, 12'h03C, 12'h060, 12'h07C, 12'h0B8, 12'h0FC, 12'h3FC, 12'h5FC,
+    unmapped = '{12'h034, 12'h038, 12'h03C, 12'h070, 12'h07C, 12'h0B8, 12'h0FC, 12'h3FC, 12'h5FC,
                  12'h7FC, 12'h808, 12'h80C, 12'hA00, 12'hFFC};
     unmapped.push_back(carrier_addr(num_carriers, CAR_SH_FREQ));
     unmapped.push_back(coef_addr(0, dpd_order + 1, 0));
@@ -971,6 +1228,145 @@ class vl_tests extends vl_env;
     run_until(19000);
   endtask
 
+  // --------------------------------------------------------------------------
+  // recommit: three commits, CFR on pulse bank 0, a commit before the drain
+  // --------------------------------------------------------------------------
+  task test_recommit();
+    real       mhz[3] = '{-25.0, 8.0, 31.0};
+    int        pulse_class[3] = '{1, 2, 0};
+    int        budget[3] = '{3277, 1966, 5243};
+    vl_carrier carrier[3];
+    int        carriers = (num_carriers < 3) ? num_carriers : 3;
+    int        first_frame;
+    int        second_frame;
+    int        third_frame;
+    int        lead;
+    int        last_old = -1;
+    for (int c = 0; c < 3; c++) begin
+      carrier[c] = new(mhz[c], pulse_class[c], c == 1, budget[c]);
+      modulator.add(carrier[c]);
+    end
+    load_stream(RECOMMIT_SLOTS + 4000, 0.16);
+    source.set_gaps(5, 2);
+    start_test(RECOMMIT_SLOTS);
+
+    // first set, into pulse bank 1
+    configure_cfr(11, RECOMMIT_THRESH, RECOMMIT_WINDOW, 1'b1);
+    for (int c = 0; c < carriers; c++) write_carrier(c, carrier[c], 1'b1);
+    commit(first_frame, 1'b1);
+    add_context(first_frame, RECOMMIT_THRESH, RECOMMIT_WINDOW);
+    run_slots(5000);
+
+    // retuned with new classes and budgets, last carrier disabled, into bank 0
+    carrier[0].mhz = -18.0;
+    carrier[0].pulse_class = 2;
+    carrier[0].budget = 4588;
+    carrier[1].mhz = 15.0;
+    carrier[1].pulse_class = 3;
+    carrier[1].budget = 2621;
+    for (int c = 0; c < carriers && c < 2; c++) write_carrier(c, carrier[c], 1'b1);
+    if (carriers > 2) write_carrier(2, carrier[2], 1'b0);
+    commit(second_frame, 1'b1);
+    if (pulse_bank != 0) tb_error("second commit did not put pulse bank 0 in force");
+
+    // third set right after the swap, while pass-2 generators may still read bank 1
+    carrier[2].mhz = 36.0;
+    carrier[2].pulse_class = 3;
+    carrier[2].budget = 3932;
+    if (carriers > 2) write_carrier(2, carrier[2], 1'b1);
+    carrier[0].mhz = -21.0;
+    reg_write(carrier_addr(0, CAR_SH_FREQ), freq_word(carrier[0].mhz));
+    lead = edge_now() - second_frame;
+    tb_note($sformatf("third commit issued %0d slots after frame start %0d", lead, second_frame));
+    if (lead > RECOMMIT_LEAD_MAX)
+      tb_error($sformatf("third commit issued %0d slots after the swap, wanted at most %0d", lead,
+                         RECOMMIT_LEAD_MAX));
+    else cover_hit("commit while the old pulse bank drains");
+    commit(third_frame);
+    run_slots(5000);
+
+    source.paused = 1'b1;
+    run_slots(COUNT_SETTLE + 200);
+    predict_pass1();
+    tb_note($sformatf("pass-1 peaks served on bank 1: %0d, on bank 0: %0d, on bank 1 again: %0d",
+                      count_peaks(first_frame, second_frame, 1'b1),
+                      count_peaks(second_frame, third_frame, 1'b1),
+                      count_peaks(third_frame, OPEN_END, 1'b1)));
+    foreach (peak_slot[index]) if (peak_served[index] && peak_slot[index] < second_frame)
+      last_old = peak_slot[index];
+    tb_note($sformatf("last pass-1 peak served from bank 1 before the swap at slot %0d",
+                      last_old));
+    if (count_peaks(second_frame, third_frame, 1'b1) == 0)
+      tb_error("no pass-1 peak was served while pulse bank 0 was in force");
+    else cover_hit("peaks served from pulse bank 0");
+    check_unserved_prediction();
+    read_cfr_counters();
+    source.paused = 1'b0;
+    run_until(RECOMMIT_SLOTS);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // thresh_edge: peaks at Tc-1, Tc and Tc+1, ties, windows 1 and 8
+  // --------------------------------------------------------------------------
+  task test_thresh_edge();
+    vl_carrier carrier;
+    int        thresh[2];
+    int        window[2] = '{WINDOW_MIN, WINDOW_MAX};
+    int        frame_length = 1 << FRAME_LOG2_MIN;
+    int        frame_start;
+    int        change_frame;
+    int        count;
+    string     kinds[3] = '{"Tc-1", "Tc", "Tc+1"};
+    carrier = new(12.0, 2, 1'b0, 3277);
+    modulator.add(carrier);
+    carrier = new(-30.0, 1, 1'b1, 0);
+    modulator.add(carrier);
+    load_stream(THRESH_EDGE_SLOTS + 4000, 0.03);
+    start_test(THRESH_EDGE_SLOTS);
+    thresh[0] = test_rng.range(8800, 10400);
+    thresh[1] = test_rng.range(10800, 12400);
+
+    // window 1
+    configure_cfr(FRAME_LOG2_MIN, thresh[0], window[0], 1'b1);
+    write_carrier(0, modulator.carriers[0], 1'b1);
+    commit(frame_start);
+    add_context(frame_start, thresh[0], window[0]);
+    drive_threshold_edge(thresh[0], window[0]);
+
+    // window 8 and a new threshold from the next frame start
+    cfr_cfg = {12'h0, 4'(window[1]), 16'(thresh[1])};
+    reg_write(REG_CFR_CFG, cfr_cfg);
+    change_frame = ((master.done_edge + 1) / frame_length + 1) * frame_length;
+    add_context(change_frame, thresh[1], window[1]);
+    run_until(change_frame + 16);
+    check_cfr_in_force("after the window change");
+    drive_threshold_edge(thresh[1], window[1]);
+
+    source.paused = 1'b1;
+    run_slots(COUNT_SETTLE + 200);
+    predict_pass1();
+    foreach (context_from[index]) begin
+      tb_note($sformatf({"window %0d threshold %0d (Tc %0d): isolated peaks driven at Tc-1 %0d, ",
+                         "at Tc %0d, at Tc+1 %0d"}, context_window[index], context_thresh[index],
+                        scaled_threshold(context_thresh[index]),
+                        isolated_count[3*index], isolated_count[3*index+1],
+                        isolated_count[3*index+2]));
+      for (int kind = 0; kind < 3; kind++) begin
+        count = isolated_count[3*index+kind];
+        if (count < EDGE_REPEATS)
+          tb_error($sformatf("window %0d: %0d isolated peaks at %s, expected at least %0d",
+                             context_window[index], count, kinds[kind], EDGE_REPEATS));
+        else cover_hit({"isolated peak at ", kinds[kind]});
+      end
+    end
+    check_unserved_prediction();
+    read_cfr_counters();
+    source.paused = 1'b0;
+    run_until(THRESH_EDGE_SLOTS);
+  endtask
+
+  `include "vl_tb_adapt_tests.svh"
+
   // ==========================================================================
   // Dispatch
   // ==========================================================================
@@ -989,6 +1385,20 @@ class vl_tests extends vl_env;
       "reset_mid":   test_reset_mid();
       "random_init": test_random_init();
       "params":      test_params();
+      "recommit":    test_recommit();
+      "thresh_edge": test_thresh_edge();
+      "adapt_step":  test_adapt_step();
+      "adapt_loop":  test_adapt_loop();
+      "adapt_target": test_adapt_target();
+      "iter_cycles": test_iter_cycles();
+      "adapt_clip":  test_adapt_clip();
+      "adapt_rollback": test_adapt_rollback();
+      "adapt_mode":  test_adapt_mode();
+      "adapt_host":  test_adapt_host();
+      "adapt_uflow": test_adapt_uflow();
+      "adapt_freeze": test_adapt_freeze();
+      "adapt_gap":   test_adapt_gap();
+      "adapt_build": test_adapt_build();
       default:       end_test({"unknown test ", test_name});
     endcase
   endtask

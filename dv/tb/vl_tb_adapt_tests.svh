@@ -1,0 +1,1217 @@
+// ============================================================================
+// vl_tb_adapt_tests.svh : adaptation tests, part of class vl_tests
+// ============================================================================
+
+  // ==========================================================================
+  // Adaptation: stimulus and plant
+  // ==========================================================================
+  real       block_centre;
+  real       block_width;
+  bit [31:0] adp_cfg = 32'h0CCD_4000;
+  int        plant_delay = PLANT_DELAY_RESET;
+
+  // Four carriers at 9.6 Msym/s in a 55.6 MHz block, periodic stimulus. The
+  // amplifier drive puts its 1 dB compression point at the 1e-4 peak of the
+  // stimulus at ADAPT_RMS, whatever level the test then sends.
+  task adapt_setup(int slots, int cycles, real peak = 0.0, real latency = PLANT_LATENCY);
+    real       mhz[4] = '{-22.5, -7.5, 7.5, 22.5};
+    vl_carrier carrier;
+    shortint   stream_i[];
+    shortint   stream_q[];
+    real       nominal_peak;
+    real       rms = ADAPT_RMS;
+    for (int c = 0; c < 4; c++) begin
+      carrier = new(mhz[c], 1, c % 2 == 1, 3277);
+      modulator.add(carrier);
+      trace.param($sformatf("carrier_%0d", c), $sformatf("%0.3f %0.3f", mhz[c],
+                                                          symbol_rate_mhz(1)));
+    end
+    carrier_block(modulator.carriers, block_centre, block_width);
+
+    band_stimulus(modulator.carriers, stimulus_rng, STIMULUS_LENGTH, rms, stream_i, stream_q);
+    nominal_peak = peak_amplitude(stream_i, stream_q, PEAK_PROBABILITY);
+    if (peak > 0.0) begin
+      rms = ADAPT_RMS * peak / nominal_peak;
+      band_stimulus(modulator.carriers, stimulus_rng, STIMULUS_LENGTH, rms, stream_i, stream_q);
+    end
+    source.load(stream_i, stream_q);
+    plant.set_peak_level(nominal_peak);
+    plant.receiver.set_latency(latency);
+    plant.enabled = 1'b1;
+    long_run = 1'b1;
+
+    trace.param_int("slots", slots);
+    if (!$test$plusargs("MAX_CYCLES=")) max_cycles = cycles;
+    release_reset(6);
+    plant.describe();
+    tb_note($sformatf("stimulus rms %0.4f, 1e-4 peak %0.4f, block %0.2f MHz wide at %0.2f MHz",
+                      rms, peak_amplitude(stream_i, stream_q, PEAK_PROBABILITY), block_width,
+                      block_centre));
+    reg_write(REG_FRAME, 32'(ADAPT_FRAME_LOG2));
+    if (plant_delay != PLANT_DELAY_RESET) reg_write(REG_CAP_CFG, 32'(plant_delay));
+  endtask
+
+  function void figure(string name, string value);
+    trace.comment({"figure ", name, " ", value});
+    $display("tb: figure %s %s", name, value);
+  endfunction
+
+  function void trace_record(string text);
+    if (trace.fd != 0) $fwrite(trace.fd, "%s\n", text);
+  endfunction
+
+  // Enabling adaptation with trials lets the output leave the identity set
+  task adapt_enable(bit continuous, bit step_only = 1'b0);
+    bit [31:0] next = ctrl;
+    next[CTRL_ADAPT_EN] = 1'b1;
+    next[CTRL_ADAPT_CONT] = continuous;
+    next[CTRL_STEP_ONLY] = step_only;
+    reg_write(REG_CTRL, next);
+    if (!step_only) monitor.exact_close(master.done_edge - SWITCH_BEFORE);
+  endtask
+
+  // A mode change may roll a trial back without a judgement, so an outcome
+  // after one in the same trial is not held to the judgement rule
+  task adapt_disable();
+    mode_change_edge = edge_now();
+    write_ctrl_bit(CTRL_ADAPT_EN, 1'b0);
+  endtask
+
+  // ==========================================================================
+  // Adaptation: engine watch
+  // ==========================================================================
+  bit [31:0] state_word;
+  int        engine = ENGINE_IDLE;
+  int        state_edge = -1;
+  int        engine_time[ENGINE_STATES];
+  int        engine_entries[ENGINE_STATES];
+  int        engine_entry_edge;
+  bit        candidate_due;
+  bit        outcome_due;
+  bit        gram_due;
+  bit        measure_on_gram;
+  int        host_swap_edge = -1000000;
+  int        trial_edge = -1000000;
+  bit        window_scored = 1'b1;
+  real       acpr_seen[string];
+
+  // CFR state in force, read with STATE while watch_cfr is set
+  bit        watch_cfr;
+  bit [22:0] cfr_in_force;
+  bit [22:0] cfr_held;
+  bit        cfr_holding;
+  int        cfr_changes;
+
+  int        seen_accept;
+  int        seen_rollback;
+  int        seen_iter;
+  int        seen_fail;
+  int        seen_reject[REASON_GAIN+1];
+  int        outcomes;
+  int        mode_change_edge = -1;
+  int        trial_start_edge = -1;
+  bit [31:0] last_stat;
+  real       nmse_reference[$];
+  bit        outcome_accepted[$];
+
+  function void note_state(bit [31:0] value, int edge_num);
+    int next = int'(value[STATE_ENGINE+:4]);
+    bit trial = value[STATE_TRIAL];
+    bit active = value[STATE_COEF_ACTIVE];
+    bit committed = value[STATE_COEF_COMMIT];
+    int span = (state_edge < 0) ? 0 : edge_num - state_edge;
+
+    if (next >= ENGINE_STATES)
+      tb_error($sformatf("edge %0d: STATE.ENGINE %0d undefined", edge_num, next));
+    if (next == ENGINE_IDLE && trial)
+      tb_error($sformatf("edge %0d: engine idle while a trial is active", edge_num));
+
+    // the bank fields may lag TRIAL by a sample-boundary switch
+    if (state_edge >= 0 && trial != state_word[STATE_TRIAL]) trial_edge = edge_num;
+    if (trial && !state_word[STATE_TRIAL]) trial_start_edge = edge_num;
+    if (edge_num - trial_edge > SWITCH_BEFORE + SWITCH_AFTER &&
+        edge_num - host_swap_edge > SWITCH_BEFORE + SWITCH_AFTER) begin
+      if (trial && active == committed)
+        tb_error($sformatf("edge %0d: trial tagged but the committed bank %0d is active",
+                           edge_num, committed));
+      if (!trial && active != committed)
+        tb_error($sformatf("edge %0d: bank %0d active, bank %0d committed, no trial", edge_num,
+                           active, committed));
+    end
+
+    if (next == engine) engine_time[engine] += span;
+    else begin
+      engine_time[engine] += span / 2;
+      engine_time[next] += span - span / 2;
+      engine_entries[next]++;
+      engine_entry_edge = edge_num;
+      trace.comment($sformatf("engine %0d %0d", edge_num, next));
+      // a candidate has been written once the engine leaves the step, even
+      // when a poll missed the short write state
+      if (engine >= ENGINE_GRAM && engine <= ENGINE_WRITE && next != ENGINE_SOLVE &&
+          next != ENGINE_WRITE)
+        candidate_due = 1'b1;
+      if (engine >= ENGINE_REFERENCE && next < ENGINE_REFERENCE) outcome_due = 1'b1;
+      if (next == ENGINE_GRAM) gram_due = 1'b1;
+    end
+    engine = next;
+    state_word = value;
+    state_edge = edge_num;
+    coef_active = active;
+  endfunction
+
+  function void start_window(string name, int first);
+    open_window(name, first, ACPR_WINDOW);
+    window_scored = 1'b0;
+  endfunction
+
+  function void score_window();
+    real acpr = acpr_db(window_re, window_im, block_centre, block_width);
+    acpr_seen[window_name] = acpr;
+    figure({"acpr ", window_name}, $sformatf("%0.2f dBc edges %0d to %0d", acpr, window_first,
+                                             window_last));
+    window_first = -1;
+    window_last = -1;
+    window_scored = 1'b1;
+  endfunction
+
+  task poll_state();
+    bit [31:0] value;
+    reg_read(REG_STATE, value);
+    if (master.aborted) return;
+    note_state(value, master.done_edge);
+    if (watch_cfr) watch_cfr_state();
+    if (candidate_due) begin
+      candidate_due = 1'b0;
+      read_bank(1 - int'(state_word[STATE_COEF_COMMIT]));
+    end
+    if (outcome_due) begin
+      outcome_due = 1'b0;
+      read_outcome();
+    end
+
+    // the committed set at the start of each Gram build, named by the trials
+    // judged before it
+    if (gram_due && measure_on_gram && window_scored)
+      start_window($sformatf("trials%0d", outcomes), edge_now() + 8);
+    gram_due = 1'b0;
+    if (window_done && !window_scored) score_window();
+  endtask
+
+  // The threshold and pulse bank are held from the reference capture to the
+  // end of the evaluation capture. Reads from the last one in state 7 through
+  // state 8 must agree.
+  task watch_cfr_state();
+    bit [31:0] value;
+    reg_read(REG_CFR_EFF, value);
+    if (value[22:0] != cfr_in_force) cfr_changes++;
+    cfr_in_force = value[22:0];
+    if (engine == ENGINE_REFERENCE) begin
+      cfr_holding = 1'b1;
+      cfr_held = cfr_in_force;
+    end else if (engine == ENGINE_EVALUATE && cfr_holding) begin
+      if (cfr_in_force != cfr_held) begin
+        tb_error($sformatf("edge %0d: CFR_EFF %06x changed from %06x during an evaluation pair",
+                           master.done_edge, cfr_in_force, cfr_held));
+        cfr_held = cfr_in_force;
+      end
+    end else cfr_holding = 1'b0;
+  endtask
+
+  task poll_for(int cycles);
+    int limit = edge_now() + cycles;
+    while (edge_now() < limit) begin
+      run_slots(STATE_POLL);
+      poll_state();
+    end
+  endtask
+
+  task wait_engine(int wanted, int timeout, string what);
+    int limit = edge_now() + timeout;
+    poll_state();
+    while (engine != wanted) begin
+      if (edge_now() > limit) begin
+        end_test($sformatf("%s: STATE.ENGINE %0d not seen by edge %0d, still %0d", what, wanted,
+                           limit, engine));
+        return;
+      end
+      run_slots(STATE_POLL);
+      poll_state();
+    end
+  endtask
+
+  task wait_engine_left(int state, int timeout, string what);
+    int limit = edge_now() + timeout;
+    poll_state();
+    while (engine == state) begin
+      if (edge_now() > limit) begin
+        end_test($sformatf("%s: STATE.ENGINE still %0d at edge %0d", what, state, limit));
+        return;
+      end
+      run_slots(STATE_POLL);
+      poll_state();
+    end
+  endtask
+
+  task wait_trial(bit value, int timeout, string what);
+    int limit = edge_now() + timeout;
+    poll_state();
+    while (state_word[STATE_TRIAL] != value) begin
+      if (edge_now() > limit) begin
+        end_test($sformatf("%s: STATE.TRIAL not %0d by edge %0d", what, value, limit));
+        return;
+      end
+      run_slots(STATE_POLL);
+      poll_state();
+    end
+  endtask
+
+  task wait_outcomes(int count, int timeout, string what);
+    int limit = edge_now() + timeout;
+    while (outcomes < count) begin
+      if (edge_now() > limit) begin
+        end_test($sformatf("%s: %0d of %0d trials judged by edge %0d", what, outcomes, count,
+                           limit));
+        return;
+      end
+      run_slots(STATE_POLL);
+      poll_state();
+    end
+  endtask
+
+  task wait_window(string what);
+    int limit = edge_now() + 2 * ACPR_WINDOW;
+    while (!window_scored) begin
+      if (edge_now() > limit) begin
+        end_test($sformatf("%s: measurement window not complete", what));
+        return;
+      end
+      run_slots(STATE_POLL);
+      poll_state();
+    end
+  endtask
+
+  task measure(string name, output real acpr);
+    start_window(name, edge_now() + 8);
+    wait_window(name);
+    acpr = acpr_seen.exists(name) ? acpr_seen[name] : 0.0;
+  endtask
+
+  // ==========================================================================
+  // Adaptation: counters and judgement
+  // ==========================================================================
+  task read_count(int index, output int value);
+    bit [31:0] data;
+    reg_read(counter_addr(index), data);
+    value = int'(data[30:0]);
+  endtask
+
+  task read_outcome();
+    int        accept;
+    int        rollback;
+    int        iter;
+    int        fails;
+    int        rejects[REASON_GAIN+1];
+    int        new_rejects = 0;
+    bit [31:0] stat;
+    bit [31:0] eref;
+    bit [31:0] etrial;
+    bit [31:0] pref;
+    bit [31:0] ptrial;
+    read_count(CNT_ACCEPT, accept);
+    read_count(CNT_ROLLBACK, rollback);
+    read_count(CNT_ITER, iter);
+    read_count(CNT_SOLVE_FAIL, fails);
+    for (int reason = REASON_CLIP; reason <= REASON_GAIN; reason++) begin
+      read_count(CNT_REJ_CLIP + reason - REASON_CLIP, rejects[reason]);
+      new_rejects += rejects[reason] - seen_reject[reason];
+    end
+    reg_read(REG_ADP_STAT, stat);
+    reg_read(REG_ADP_EREF, eref);
+    reg_read(REG_ADP_ETRIAL, etrial);
+    reg_read(REG_ADP_PREF, pref);
+    reg_read(REG_ADP_PTRIAL, ptrial);
+
+    if (fails != seen_fail) tb_error($sformatf("SOLVE_FAIL rose to %0d", fails));
+    if (accept - seen_accept + rollback - seen_rollback > 1)
+      tb_note($sformatf("%0d accepts and %0d rollbacks between two polls", accept - seen_accept,
+                        rollback - seen_rollback));
+    else if (accept != seen_accept || rollback != seen_rollback) begin
+      if (new_rejects == 0 && stat[STAT_TRIAL_REASON+:4] == REASON_NONE &&
+          mode_change_edge < trial_start_edge)
+        check_judgement(accept != seen_accept, eref, etrial, pref, ptrial);
+      report_outcome(accept != seen_accept, stat, eref, etrial, pref, ptrial);
+    end
+    outcomes += accept - seen_accept + rollback - seen_rollback;
+    seen_accept = accept;
+    seen_rollback = rollback;
+    seen_iter = iter;
+    seen_fail = fails;
+    seen_reject = rejects;
+    last_stat = stat;
+  endtask
+
+  // Rollback when E_t * P_r > (1 + MARGIN) * E_r * P_t. Outcomes within a
+  // relative 1e-5 of the boundary are left to the model.
+  function void check_judgement(bit accepted, bit [31:0] eref, bit [31:0] etrial,
+                                bit [31:0] pref, bit [31:0] ptrial);
+    real margin = real'(adp_cfg[31:16]) / real'(MARGIN_ONE);
+    real er = from_binary32(eref);
+    real et = from_binary32(etrial);
+    real pr = from_binary32(pref);
+    real pt = from_binary32(ptrial);
+    real trial_side = et * pr;
+    real reference_side = (1.0 + margin) * er * pt;
+    real change = (pt > pr) ? pt - pr : pr - pt;
+    if (change > margin / 4.0 * pr)
+      tb_error($sformatf({"trial judged although the input power changed from %g to %g, ",
+                          "beyond MARGIN/4"}, pr, pt));
+    if (trial_side - reference_side < 1.0e-5 * reference_side &&
+        reference_side - trial_side < 1.0e-5 * reference_side)
+      return;
+    if (accepted && trial_side > reference_side)
+      tb_error($sformatf("trial accepted with E_t %g P_t %g against E_r %g P_r %g, margin %g",
+                         et, pt, er, pr, margin));
+    if (!accepted && trial_side < reference_side)
+      tb_error($sformatf("trial rolled back with E_t %g P_t %g against E_r %g P_r %g, margin %g",
+                         et, pt, er, pr, margin));
+  endfunction
+
+  function real ratio_db(bit [31:0] energy, bit [31:0] power);
+    real e = from_binary32(energy);
+    real p = from_binary32(power);
+    if (e <= 0.0 || p <= 0.0) return 0.0;
+    return 10.0 * $log10(e / p);
+  endfunction
+
+  function void report_outcome(bit accepted, bit [31:0] stat, bit [31:0] eref, bit [31:0] etrial,
+                               bit [31:0] pref, bit [31:0] ptrial);
+    nmse_reference.push_back(ratio_db(eref, pref));
+    outcome_accepted.push_back(accepted);
+    figure($sformatf("trial%0d", outcomes + 1), $sformatf(
+           "%s E_r/P_r %0.2f dB E_t/P_t %0.2f dB h %0d reasons %0d %0d",
+           accepted ? "accept" : "rollback", ratio_db(eref, pref), ratio_db(etrial, ptrial),
+           stat[STAT_HALVINGS+:4], stat[STAT_REASON+:4], stat[STAT_TRIAL_REASON+:4]));
+  endfunction
+
+  // ==========================================================================
+  // Adaptation: readback
+  // ==========================================================================
+  bit [31:0] bank_seen[2][COEF_ROWS*COEF_STRIDE];
+  bit [31:0] capture_u[];
+  bit [31:0] capture_y[];
+  bit [31:0] capture_raw[];
+  bit [31:0] step_re[];
+  bit [31:0] step_im[];
+
+  task read_bank(int bank);
+    for (int k = 1; k <= dpd_order; k++) begin
+      for (int m = 0; m < dpd_memory; m++)
+        reg_read(coef_addr(bank, k, m), bank_seen[bank][COEF_STRIDE*(k-1)+m]);
+    end
+  endtask
+
+  // Dynamic array elements go through a local, as Verilator cannot take them
+  // as task outputs
+  task read_capture(int memory, int count, ref bit [31:0] words[]);
+    bit [31:0] word;
+    words = new[count];
+    reg_write(REG_CAP_ADDR, {14'h0, 2'(memory), 16'h0});
+    foreach (words[index]) begin
+      reg_read(REG_CAP_DATA, word);
+      words[index] = word;
+    end
+  endtask
+
+  task read_step();
+    bit        err;
+    bit [31:0] word;
+    int        columns = dpd_order * dpd_memory;
+    bit [11:0] addr;
+    step_re = new[columns];
+    step_im = new[columns];
+    for (int p = 0; p < columns; p++) begin
+      addr = REG_STEP_BASE + STEP_STRIDE * 12'(p);
+      master.read(addr, word, err);
+      step_re[p] = word;
+      if (err) tb_error($sformatf("step window read of delta[%0d] refused at %03x", p, addr));
+      master.read(addr + 12'h4, word, err);
+      step_im[p] = word;
+      if (err)
+        tb_error($sformatf("step window read of delta[%0d] refused at %03x", p, addr + 12'h4));
+    end
+  endtask
+
+  // Reads everything the step reference needs while the engine is idle, then
+  // marks the check point for the trace check. After STEP_ONLY the memories
+  // hold the capture the step was solved from ("step"). After a judged trial
+  // they hold its evaluation capture ("eval"), and the candidate is checked
+  // against the bank it was built from with the h of its solve.
+  task step_checkpoint(string kind, int base_bank = -1, int halvings = -1);
+    bit [31:0] value;
+    bit [31:0] ginv;
+    bit [31:0] delay;
+    bit [31:0] stat;
+    bit [31:0] power;
+    int        size = cap_depth + CAP_HISTORY;
+    poll_state();
+    if (engine != ENGINE_IDLE)
+      tb_error($sformatf("check point with the engine in state %0d", engine));
+    reg_read(REG_ADP_STAT, stat);
+    reg_read(REG_ADP_GINV, ginv);
+    reg_read(REG_ADP_DELAY, delay);
+    if (kind == "eval") begin
+      reg_read(REG_ADP_ETRIAL, power);
+      reg_read(REG_ADP_PTRIAL, power);
+    end
+    read_capture(CAP_MEM_U, size, capture_u);
+    read_capture(CAP_MEM_ALIGNED, size, capture_y);
+    read_capture(CAP_MEM_RAW, cap_depth + CAP_RAW_EXTRA, capture_raw);
+    read_step();
+    read_bank(0);
+    read_bank(1);
+    reg_read(REG_STATE, value);
+    note_state(value, master.done_edge);
+    run_slots(2);
+    trace_record($sformatf("N %0d %s", edge_now(), kind));
+    check_capture(ginv, delay);
+    if (base_bank < 0) base_bank = int'(value[STATE_COEF_COMMIT]);
+    if (halvings < 0) halvings = int'(stat[STAT_HALVINGS+:4]);
+    check_candidate(base_bank, halvings);
+  endtask
+
+  // The u memory against the input slots (CFR inactive, so pass 2 passes
+  // them through), the raw memory against the ADC samples the plant drove,
+  // and the delay and gain against the plant's settings. The stimulus is
+  // periodic, so u can match several frame starts, and the raw memory, which
+  // carries noise, decides between them.
+  function void check_capture(bit [31:0] ginv, bit [31:0] delay);
+    int  frame_length = 1 << frame_log2;
+    int  frames[$];
+    int  frame = -1;
+    int  offset_found = OPEN_END;
+    int  base;
+    bit  valid;
+    real gi_re = real'(shortint'(ginv[15:0])) / real'(GINV_ONE);
+    real gi_im = real'(shortint'(ginv[31:16])) / real'(GINV_ONE);
+    real gi_power = gi_re * gi_re + gi_im * gi_im;
+    real gain;
+    real phase;
+    real delay_seen = real'(shortint'(delay[15:0])) / real'(DELAY_ONE);
+    real delay_expected;
+
+    if (!pulse_valid && edge_now() < MAX_EDGES) begin
+      for (int start = 0; start + capture_u.size() <= monitor.slots; start += frame_length) begin
+        bit same = 1'b1;
+        foreach (capture_u[k]) begin
+          if (capture_u[k] != {monitor.slot_q[start+k], monitor.slot_i[start+k]}) begin
+            same = 1'b0;
+            break;
+          end
+        end
+        if (same) frames.push_front(start);
+      end
+      if (frames.size() == 0) tb_error("captured u matches the input slots from no frame start");
+    end else begin
+      for (int start = (edge_now() / frame_length) * frame_length; start >= 0;
+           start -= frame_length)
+        frames.push_back(start);
+    end
+
+    // raw memory against the ADC history, most recent frame start first
+    foreach (frames[index]) begin
+      for (int offset = -RAW_OFFSET_SEARCH; offset <= RAW_OFFSET_SEARCH; offset++) begin
+        bit same = 1'b1;
+        base = frames[index] + CAP_FRAME_LEAD + CAP_ACT_TO_DAC - CAP_RAW_LEAD + plant_delay +
+               offset;
+        foreach (capture_raw[j]) begin
+          if (capture_raw[j] != plant.adc_word(base + j, valid)) begin
+            same = 1'b0;
+            break;
+          end
+        end
+        if (same && offset_found == OPEN_END) begin
+          offset_found = offset;
+          frame = frames[index];
+        end
+      end
+      if (offset_found != OPEN_END) break;
+    end
+    if (offset_found == OPEN_END) begin
+      tb_error("raw feedback memory matches the ADC port at no frame start and offset searched");
+      return;
+    end
+    figure("raw_offset", $sformatf("%0d edges after the nominal cycle, frame start %0d",
+                                   offset_found, frame));
+
+    delay_expected = 1.0 + plant.receiver.latency - real'(plant_delay) - real'(offset_found);
+    figure("delay", $sformatf("ADP_DELAY %0.3f, plant %0.3f samples", delay_seen, delay_expected));
+    if (delay_seen - delay_expected > DELAY_TOLERANCE ||
+        delay_expected - delay_seen > DELAY_TOLERANCE)
+      tb_error($sformatf("ADP_DELAY %0.3f samples, the plant delays by %0.3f", delay_seen,
+                         delay_expected));
+
+    if (gi_power == 0.0) begin
+      tb_error("ADP_GINV is zero");
+      return;
+    end
+    gain = 1.0 / $sqrt(gi_power);
+    phase = -$atan2(gi_im, gi_re) * 180.0 / PI;
+    figure("gain", $sformatf("|G| %0.4f at %0.2f degrees, receiver %0.4f at %0.2f degrees", gain,
+                             phase, plant.receiver.gain, plant.receiver.phase_deg));
+    if (gain > plant.receiver.gain * (1.0 + GAIN_TOLERANCE) ||
+        gain < plant.receiver.gain * (1.0 - GAIN_TOLERANCE) ||
+        phase - plant.receiver.phase_deg > PHASE_TOLERANCE ||
+        plant.receiver.phase_deg - phase > PHASE_TOLERANCE)
+      tb_error($sformatf("complex gain %0.4f at %0.2f degrees far from the plant's", gain, phase));
+  endfunction
+
+  // a_new = sat16(rne(a + mu_eff * delta * 2^F)), in binary32
+  function void check_candidate(int committed, int halvings);
+    if (step_re.size() != dpd_order * dpd_memory) return;
+    check_bank_step(committed, halvings);
+  endfunction
+
+  function void check_bank_step(int committed, int halvings);
+    int  wrong = 0;
+    real mu_eff = real'(adp_cfg[15:0]) / real'(MU_ONE) * $pow(2.0, -real'(halvings));
+    for (int k = 1; k <= dpd_order; k++) begin
+      for (int m = 0; m < dpd_memory; m++) begin
+        int        p = (k - 1) * dpd_memory + m;
+        int        index = COEF_STRIDE * (k - 1) + m;
+        real       scale = $pow(2.0, real'((k == 1) ? 14 : 12));
+        bit [31:0] old = bank_seen[committed][index];
+        bit [31:0] seen = bank_seen[1-committed][index];
+        int        new_re = candidate_part(shortint'(old[15:0]), step_re[p], mu_eff, scale);
+        int        new_im = candidate_part(shortint'(old[31:16]), step_im[p], mu_eff, scale);
+        if (shortint'(seen[15:0]) != new_re || shortint'(seen[31:16]) != new_im) begin
+          if (wrong < 4)
+            tb_error($sformatf("candidate a[%0d][%0d] is (%0d, %0d), expected (%0d, %0d)", k, m,
+                               shortint'(seen[15:0]), shortint'(seen[31:16]), new_re, new_im));
+          wrong++;
+        end
+      end
+    end
+    figure("candidate", $sformatf("%0d of %0d coefficients differ from a + mu_eff*delta*2^F, h %0d",
+                                  wrong, dpd_order * dpd_memory, halvings));
+  endfunction
+
+  function int candidate_part(shortint old, bit [31:0] delta_bits, real mu_eff, real scale);
+    real product = round_binary32(mu_eff * from_binary32(delta_bits)) * scale;
+    real sum = round_binary32(real'(old) + round_binary32(product));
+    real whole = round_half_even(sum);
+    if (whole > 32767.0) return 32767;
+    if (whole < -32768.0) return -32768;
+    return int'(whole);
+  endfunction
+
+  // Counter values against expectations, by name
+  task expect_count(int index, int expected, string what);
+    int value;
+    read_count(index, value);
+    if (value != expected) tb_error($sformatf("%s is %0d, expected %0d", what, value, expected));
+  endtask
+
+  task expect_status(int status_bit, bit expected, string what);
+    bit [31:0] value;
+    reg_read(REG_STATUS, value);
+    if (value[status_bit] != expected)
+      tb_error($sformatf("STATUS.%s is %0d, expected %0d", what, value[status_bit], expected));
+  endtask
+
+  // ==========================================================================
+  // adapt_step: one Newton step at the default capture, checked offline
+  // ==========================================================================
+  task test_adapt_step();
+    bit low = $test$plusargs("LOW_DRIVE");
+    adapt_setup(ADAPT_SLOTS, 1200000, low ? LOW_DRIVE_PEAK : 0.0);
+    run_until(1000);
+    adapt_enable(1'b0, 1'b1);
+    wait_engine_left(ENGINE_IDLE, START_TIMEOUT, "adapt_step start");
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_step");
+    step_checkpoint("step");
+
+    expect_count(CNT_ITER, 1, "ITER");
+    expect_count(CNT_SOLVE_FAIL, 0, "SOLVE_FAIL");
+    expect_count(CNT_ACCEPT, 0, "ACCEPT");
+    expect_count(CNT_ROLLBACK, 0, "ROLLBACK");
+    expect_status(ST_ITER_DONE, 1'b1, "ITER_DONE");
+    if (state_word[STATE_COEF_COMMIT] != 1'b0 || state_word[STATE_HOST_LOADED+1] != 1'b0)
+      tb_error($sformatf({"STATE %08x after a step: bank 0 must stay committed and bank 1 ",
+                          "not host-loaded"}, state_word));
+    if (bank_seen[0][0] != COEF_IDENTITY) tb_error("committed identity set changed by a step");
+
+    // ADAPT_CONT clear, so the engine stays idle
+    begin
+      int entries = 0;
+      foreach (engine_entries[state]) entries += engine_entries[state];
+      poll_for(QUIET_FRAMES << frame_log2);
+      foreach (engine_entries[state]) entries -= engine_entries[state];
+      if (entries != 0) tb_error("engine left idle after a step with ADAPT_CONT clear");
+    end
+    cover_hit(low ? "step at low drive" : "step at default drive");
+    min_exact_outputs = 50000;
+  endtask
+
+  // ==========================================================================
+  // adapt_loop: a few continuous iterations from identity
+  // ==========================================================================
+  task test_adapt_loop();
+    real acpr_identity;
+    real acpr_final;
+    adapt_setup(ADAPT_SLOTS, 2500000);
+    run_until(1000);
+    measure("identity", acpr_identity);
+    measure_on_gram = 1'b1;
+    adapt_enable(1'b1);
+    wait_outcomes(LOOP_OUTCOMES, LOOP_OUTCOMES * ITERATION_TIMEOUT, "adapt_loop");
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_loop stop");
+    measure_on_gram = 1'b0;
+    wait_window("adapt_loop");
+    measure("final", acpr_final);
+    trace_record($sformatf("T final acpr < identity"));
+
+    if (seen_accept == 0) tb_error("no trial accepted in the short loop");
+    if (acpr_final > acpr_identity - LOOP_ACPR_GAIN)
+      tb_error($sformatf("ACPR %0.2f dBc after the loop, %0.2f dBc with the identity set",
+                         acpr_final, acpr_identity));
+    if (nmse_reference.size() >= 2 && outcome_accepted[0] && nmse_reference[$] >= nmse_reference[0])
+      tb_error($sformatf("reference error power did not fall: %0.2f dB, then %0.2f dB",
+                         nmse_reference[0], nmse_reference[$]));
+    figure("acpr_gain", $sformatf("%0.2f dB over %0d trials", acpr_identity - acpr_final,
+                                  outcomes));
+    cover_hit("trial accepted");
+  endtask
+
+  // ==========================================================================
+  // adapt_target: eight iterations to -45 dBc, then a 0.5 dB drift
+  // ==========================================================================
+  task test_adapt_target();
+    real   acpr_identity;
+    real   acpr_best = 0.0;
+    real   acpr_drift;
+    real   acpr_final;
+    string best;
+    string last = $sformatf("trials%0d", TARGET_ITERATIONS);
+    adapt_setup(1000000, 9000000);
+    run_until(1000);
+    measure("identity", acpr_identity);
+    measure_on_gram = 1'b1;
+    adapt_enable(1'b1);
+    while (outcomes < TARGET_ITERATIONS && error_count == 0) begin
+      wait_outcomes(outcomes + 1, ITERATION_TIMEOUT, "adapt_target");
+      wait_window("adapt_target");
+    end
+
+    // the set after the last trial, unless a Gram build already measured it
+    measure_on_gram = 1'b0;
+    if (!acpr_seen.exists(last)) measure(last, acpr_final);
+    foreach (acpr_seen[name]) begin
+      if (name != "identity" && acpr_seen[name] < acpr_best) begin
+        acpr_best = acpr_seen[name];
+        best = name;
+      end
+    end
+    figure("acpr_best", $sformatf("%0.2f dBc in window %s, within %0d trials", acpr_best, best,
+                                  outcomes));
+    if (acpr_best > ACPR_TARGET)
+      tb_error($sformatf("ACPR %0.2f dBc at best within %0d trials, target %0.1f dBc", acpr_best,
+                         outcomes, ACPR_TARGET));
+    if (best != "") trace_record($sformatf("T %s acpr <= %0.1f", best, ACPR_TARGET));
+
+    plant.amplifier.drift_db = DRIFT_DB;
+    tb_note($sformatf("amplifier gain drift of %0.1f dB", DRIFT_DB));
+    measure("drift", acpr_drift);
+    measure_on_gram = 1'b1;
+    wait_outcomes(outcomes + DRIFT_ITERATIONS, DRIFT_ITERATIONS * ITERATION_TIMEOUT, "drift");
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_target stop");
+    measure_on_gram = 1'b0;
+    wait_window("adapt_target end");
+    measure("final", acpr_final);
+    trace_record($sformatf("T final acpr <= %0.1f", ACPR_TARGET));
+    if (acpr_final > ACPR_TARGET)
+      tb_error($sformatf("ACPR %0.2f dBc after the drift, target %0.1f dBc", acpr_final,
+                         ACPR_TARGET));
+  endtask
+
+  // ==========================================================================
+  // iter_cycles: engine cycles per iteration, waits for a capture excluded
+  // ==========================================================================
+  task test_iter_cycles();
+    int active = 0;
+    int iterations;
+    int first_iter;
+    adapt_setup(ADAPT_SLOTS, 4000000);
+    run_until(1000);
+    adapt_enable(1'b1);
+    wait_outcomes(1, 2 * ITERATION_TIMEOUT, "iter_cycles warm-up");
+    first_iter = seen_iter;
+    foreach (engine_time[state]) engine_time[state] = 0;
+    wait_outcomes(1 + CYCLE_OUTCOMES, CYCLE_OUTCOMES * ITERATION_TIMEOUT, "iter_cycles");
+    iterations = seen_iter - first_iter;
+    for (int state = ENGINE_CAPTURE; state < ENGINE_STATES; state++) begin
+      active += engine_time[state];
+      figure($sformatf("engine_state%0d", state), $sformatf("%0d cycles in %0d iterations",
+                                                            engine_time[state], iterations));
+    end
+    figure("engine_wait", $sformatf("%0d cycles", engine_time[ENGINE_WAIT]));
+    if (iterations <= 0) begin
+      tb_error("ITER did not advance");
+      return;
+    end
+    figure("iter_cycles", $sformatf("%0d per iteration", active / iterations));
+    if (active / iterations > ITERATION_BUDGET)
+      tb_error($sformatf("%0d cycles per iteration, budget %0d", active / iterations,
+                         ITERATION_BUDGET));
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "iter_cycles stop");
+  endtask
+
+  // ==========================================================================
+  // adapt_clip: clipped feedback with the committed set, then during a trial
+  // ==========================================================================
+  task test_adapt_clip();
+    int limit;
+    int rejects;
+    int rollbacks;
+    bit [31:0] stat;
+    bit [31:0] sched;
+    adapt_setup(ADAPT_SLOTS, 3000000);
+    run_until(1000);
+    reg_read(REG_ADP_SCHED, sched);
+    limit = int'(sched[23:16]);
+    reg_write(REG_IRQ_EN, 32'h1 << ST_REJ_LIMIT);
+
+    // committed set: rejected and retried until the run passes REJECT_LIMIT
+    plant.receiver.overdrive = 1'b1;
+    adapt_enable(1'b1);
+    rejects = 0;
+    while (rejects <= limit && error_count == 0) begin
+      int previous = rejects;
+      int deadline = edge_now() + ITERATION_TIMEOUT;
+      while (rejects == previous && edge_now() < deadline) begin
+        poll_for(STATE_POLL * 4);
+        read_count(CNT_REJ_CLIP, rejects);
+      end
+      if (rejects == previous) tb_error("clipped capture not rejected");
+      reg_read(REG_ADP_STAT, stat);
+      if (stat[STAT_REASON+:4] != REASON_CLIP)
+        tb_error($sformatf("ADP_STAT reason %0d after a clipped capture", stat[STAT_REASON+:4]));
+      if (rejects == limit) expect_status(ST_REJ_LIMIT, 1'b0, "REJ_LIMIT at the limit");
+    end
+    expect_status(ST_REJ_LIMIT, 1'b1, "REJ_LIMIT beyond the limit");
+    expect_status(ST_CAP_REJECT, 1'b1, "CAP_REJECT");
+    if (sys.irq !== 1'b1) tb_error("irq low with REJ_LIMIT and its enable set");
+    plant.receiver.overdrive = 1'b0;
+    cover_hit("consecutive rejections beyond REJECT_LIMIT");
+
+    // during a trial: rejected evaluation, rolled back with both reasons
+    wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_clip trial");
+    read_count(CNT_ROLLBACK, rollbacks);
+    plant.receiver.overdrive = 1'b1;
+    wait_trial(1'b0, ITERATION_TIMEOUT, "adapt_clip rollback");
+    plant.receiver.overdrive = 1'b0;
+    poll_for(STATE_POLL * 8);
+    expect_count(CNT_ROLLBACK, rollbacks + 1, "ROLLBACK after a clipped evaluation");
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_REASON+:4] != REASON_CLIP || stat[STAT_TRIAL_REASON+:4] != REASON_CLIP)
+      tb_error($sformatf("ADP_STAT %08x after a clipped evaluation, expected both reasons CLIP",
+                         stat));
+    if (stat[STAT_HALVINGS+:4] != 1) tb_error($sformatf("h is %0d after one rollback",
+                                                       stat[STAT_HALVINGS+:4]));
+    cover_hit("clipped evaluation capture");
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_clip stop");
+    reg_write(REG_IRQ_EN, 32'h0);
+  endtask
+
+  // ==========================================================================
+  // adapt_rollback: forced rollbacks, step halving, then an acceptance
+  // ==========================================================================
+  // A noise burst on the evaluation capture raises E_t, so the trial fails.
+  // Single iterations leave the engine idle after each judgement, so that the
+  // step and the candidate of each can be read and checked against h.
+  task test_adapt_rollback();
+    bit [31:0] stat;
+    int        committed;
+    adapt_setup(ADAPT_SLOTS, 4000000);
+    run_until(1000);
+    for (int round = 0; round <= ROLLBACK_ROUNDS && error_count == 0; round++) begin
+      bit forced = round < ROLLBACK_ROUNDS;
+      committed = int'(state_word[STATE_COEF_COMMIT]);
+      adapt_enable(1'b0);
+      wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_rollback trial");
+      plant.receiver.noise_burst = forced;
+      wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_rollback judgement");
+      plant.receiver.noise_burst = 1'b0;
+      read_outcome();
+      reg_read(REG_ADP_STAT, stat);
+      if (forced) begin
+        if (seen_rollback != round + 1)
+          tb_error($sformatf("ROLLBACK %0d after %0d forced failures", seen_rollback, round + 1));
+        if (stat[STAT_HALVINGS+:4] != round + 1)
+          tb_error($sformatf("h is %0d after %0d rollbacks", stat[STAT_HALVINGS+:4], round + 1));
+        if (stat[STAT_ITERATIONS+:8] != round + 1)
+          tb_error($sformatf("ADP_STAT iterations %0d after %0d rollbacks",
+                             stat[STAT_ITERATIONS+:8], round + 1));
+        expect_status(ST_ROLLBACK, 1'b1, "ROLLBACK");
+      end else begin
+        if (seen_accept != 1) tb_error("trial without a noise burst not accepted");
+        if (stat[STAT_HALVINGS+:4] != 0 || stat[STAT_ITERATIONS+:8] != 0)
+          tb_error($sformatf("ADP_STAT %08x after an acceptance, expected h and iterations 0",
+                             stat));
+      end
+
+      // the step of this iteration was solved from the committed set with h = round
+      step_checkpoint("eval", committed, round);
+      adapt_disable();
+      poll_for(STATE_POLL * 4);
+    end
+    cover_hit("repeated rollbacks");
+  endtask
+
+  // ==========================================================================
+  // adapt_mode: bypass and ADAPT_EN cleared during an iteration
+  // ==========================================================================
+  task test_adapt_mode();
+    int rejects;
+    int captures;
+    adapt_setup(ADAPT_SLOTS, 3500000);
+    run_until(1000);
+
+    // bypass with a trial active
+    adapt_enable(1'b1);
+    wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_mode trial");
+    mode_change_edge = edge_now();
+    set_bypass(1'b1);
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "idle after bypass");
+    if (state_word[STATE_TRIAL]) tb_error("trial still active after bypass");
+    read_count(CNT_REJ_BYPASS, rejects);
+    captures = capture_entries();
+    poll_for((QUIET_FRAMES + 1) << frame_log2);
+    if (engine != ENGINE_IDLE || capture_entries() != captures)
+      tb_error("engine left idle while DPD bypass was on");
+    expect_count(CNT_REJ_BYPASS, rejects, "REJ_BYPASS during bypass");
+    cover_hit("bypass with a trial active");
+
+    // resumes by itself, then ADAPT_EN cleared in the Gram build
+    set_bypass(1'b0);
+    wait_engine(ENGINE_GRAM, 2 * ITERATION_TIMEOUT, "adapt_mode resume");
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "idle after ADAPT_EN cleared");
+    poll_for(QUIET_FRAMES << frame_log2);
+    if (engine != ENGINE_IDLE) tb_error("engine left idle with ADAPT_EN clear");
+    cover_hit("ADAPT_EN cleared in the Gram build");
+
+    // ADAPT_EN cleared with a trial active
+    adapt_enable(1'b1);
+    wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_mode second trial");
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "idle after ADAPT_EN cleared in a trial");
+    if (state_word[STATE_TRIAL]) tb_error("trial still active after ADAPT_EN cleared");
+    cover_hit("ADAPT_EN cleared with a trial active");
+    figure("mode_rollbacks", $sformatf("ROLLBACK %0d, h %0d after two mode changes in a trial",
+                                       seen_rollback, last_stat[STAT_HALVINGS+:4]));
+  endtask
+
+  // ==========================================================================
+  // adapt_host: host writes and swaps against every bank state
+  // ==========================================================================
+  // wanted: 0 refused, 1 accepted, 2 either, but accepted only with the
+  // engine idle at the next STATE read
+  task host_write_probe(int bank, string why, int wanted = 0);
+    bit        err;
+    bit [31:0] value;
+    bit [31:0] word = {16'h0, 16'(64 + test_rng.below(64))};
+    master.write(coef_addr(bank, 1, 1), word, 4'hF, err);
+    check_wait_states(coef_addr(bank, 1, 1));
+    if (!err) begin
+      note_write(coef_addr(bank, 1, 1), word, 4'hF);
+      host_loaded[bank] = 1'b1;
+      reg_read(REG_STATE, value);
+      note_state(value, master.done_edge);
+      if (wanted == 0 || engine != ENGINE_IDLE || value[STATE_COEF_COMMIT] == bank[0] ||
+          ctrl[CTRL_ADAPT_EN])
+        tb_error($sformatf("coefficient write to bank %0d accepted (%s), STATE %08x", bank, why,
+                           value));
+      else cover_hit({"write accepted: ", why});
+    end else begin
+      if (wanted == 1) tb_error($sformatf("coefficient write to bank %0d refused (%s)", bank, why));
+      cover_hit({"write refused: ", why});
+    end
+  endtask
+
+  task test_adapt_host();
+    int        swap_edge;
+    bit [31:0] value;
+    adapt_setup(ADAPT_SLOTS, 3000000);
+    run_until(1000);
+
+    // an engine-written candidate is not host-loaded
+    adapt_enable(1'b0, 1'b1);
+    wait_engine_left(ENGINE_IDLE, START_TIMEOUT, "adapt_host step");
+    host_write_probe(1, "engine running");
+    reg_write_refused(REG_CMD, 32'h1 << CMD_SWAP, 4'hF, "engine running");
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_host step");
+    read_bank(1);
+    host_write_probe(1, "ADAPT_EN set");
+    adapt_disable();
+    poll_state();
+    if (state_word[STATE_HOST_LOADED+:2] != 2'b00)
+      tb_error($sformatf("HOST_LOADED %b after an engine write", state_word[STATE_HOST_LOADED+:2]));
+    reg_write_refused(REG_CMD, 32'h1 << CMD_SWAP, 4'hF, "engine-written bank");
+    host_write_probe(0, "committed bank");
+
+    // one host word makes the candidate bank host-loaded and swappable
+    reg_write(coef_addr(1, 1, 0), bank_seen[1][0]);
+    host_loaded[1] = 1'b1;
+    poll_state();
+    if (state_word[STATE_HOST_LOADED+1] != 1'b1)
+      tb_error("HOST_LOADED[1] clear after a host write");
+    host_swap(swap_edge);
+    host_swap_edge = swap_edge;
+    poll_for(SWITCH_BEFORE + SWITCH_AFTER + 64);
+    if (state_word[STATE_COEF_COMMIT] != 1'b1) tb_error("host swap did not commit bank 1");
+    read_bank(1);
+
+    // the engine's next write clears the flag of the bank it writes
+    reg_write(coef_addr(0, 1, 0), COEF_IDENTITY);
+    host_loaded[0] = 1'b1;
+    adapt_enable(1'b0, 1'b1);
+    wait_engine_left(ENGINE_IDLE, START_TIMEOUT, "adapt_host second step");
+    host_write_probe(0, "ADAPT_EN set");
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_host second step");
+    step_checkpoint("step");
+    adapt_disable();
+    poll_state();
+    if (state_word[STATE_HOST_LOADED] != 1'b0)
+      tb_error("HOST_LOADED[0] still set after the engine wrote bank 0");
+    reg_write_refused(REG_CMD, 32'h1 << CMD_SWAP, 4'hF, "engine-written bank");
+
+    // a full iteration, ADAPT_EN cleared in the Gram build while writes are tried
+    adapt_enable(1'b1);
+    wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_host trial");
+    host_write_probe(1 - int'(state_word[STATE_COEF_COMMIT]), "trial bank");
+    host_write_probe(int'(state_word[STATE_COEF_COMMIT]), "committed bank");
+    wait_engine(ENGINE_GRAM, 2 * ITERATION_TIMEOUT, "adapt_host Gram build");
+    adapt_disable();
+    for (int attempt = 0; attempt < 8; attempt++)
+      host_write_probe(1 - int'(state_word[STATE_COEF_COMMIT]), "engine not yet idle", 2);
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_host stop");
+    host_write_probe(1 - int'(state_word[STATE_COEF_COMMIT]), "idle bank", 1);
+    read_bank(0);
+    read_bank(1);
+    reg_read(REG_STATE, value);
+    note_state(value, master.done_edge);
+    cover_hit("host write and swap against bank states");
+  endtask
+
+  // ==========================================================================
+  // adapt_uflow: input underflow inside the evaluation capture
+  // ==========================================================================
+  task test_adapt_uflow();
+    int        frame_length;
+    int        rollbacks;
+    int        rejects;
+    bit [31:0] stat;
+    adapt_setup(ADAPT_SLOTS, 3000000);
+    frame_length = 1 << frame_log2;
+    run_until(1000);
+    adapt_enable(1'b1);
+    wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_uflow trial");
+    read_count(CNT_ROLLBACK, rollbacks);
+    read_count(CNT_REJ_UFLOW, rejects);
+
+    // a short pause in every frame whose evaluation capture is seen running
+    while (state_word[STATE_TRIAL] && error_count == 0) begin
+      run_until(((edge_now() / frame_length) + 1) * frame_length + DISTURB_AT);
+      poll_state();
+      if (engine == ENGINE_EVALUATE) begin
+        source.paused = 1'b1;
+        run_slots(DISTURB_SLOTS);
+        source.paused = 1'b0;
+        cover_hit("underflow in an evaluation capture");
+      end
+    end
+    wait_engine_left(ENGINE_JUDGE, ITERATION_TIMEOUT, "adapt_uflow judgement");
+    poll_for(STATE_POLL * 8);
+    expect_count(CNT_REJ_UFLOW, rejects + 1, "REJ_UFLOW");
+    expect_count(CNT_ROLLBACK, rollbacks + 1, "ROLLBACK after a rejected evaluation");
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_REASON+:4] != REASON_UFLOW || stat[STAT_TRIAL_REASON+:4] != REASON_UFLOW)
+      tb_error($sformatf("ADP_STAT %08x after an underflow in the evaluation", stat));
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_uflow stop");
+  endtask
+
+  // ==========================================================================
+  // adapt_freeze: carrier commit in the middle of a capture
+  // ==========================================================================
+  function int capture_entries();
+    return engine_entries[ENGINE_CAPTURE] + engine_entries[ENGINE_REFERENCE] +
+           engine_entries[ENGINE_EVALUATE];
+  endfunction
+
+  // The abandon latency is not specified, so only a new capture counts
+  task test_adapt_freeze();
+    int        frame_length;
+    int        command_edge;
+    int        apply_frame = -1;
+    int        resume_edge;
+    int        iter_before;
+    int        iter_after;
+    int        entries;
+    int        deadline;
+    bit [31:0] sched;
+    int        freeze_frames;
+    adapt_setup(ADAPT_SLOTS, 3000000);
+    frame_length = 1 << frame_log2;
+    reg_read(REG_ADP_SCHED, sched);
+    freeze_frames = int'(sched[15:8]);
+    run_until(1000);
+    configure_cfr(frame_log2, FREEZE_CFR_THRESH, 4, 1'b1);
+    for (int c = 0; c < num_carriers && c < modulator.carriers.size(); c++)
+      write_carrier(c, modulator.carriers[c], 1'b1);
+    adapt_enable(1'b1);
+    wait_engine(ENGINE_CAPTURE, 2 * ITERATION_TIMEOUT, "adapt_freeze capture");
+    read_count(CNT_ITER, iter_before);
+
+    mode_change_edge = edge_now();
+    reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
+    command_edge = master.done_edge;
+    entries = capture_entries();
+    commit_pending = 1'b1;
+    cover_hit("carrier commit during a capture");
+
+    // COMMIT_PEND clears at edge F-1 of the applying frame start F
+    while (apply_frame < 0 && error_count == 0) begin
+      run_slots(STATE_POLL);
+      poll_state();
+      if (!state_word[STATE_COMMIT_PEND])
+        apply_frame = ((master.done_edge + 1) / frame_length) * frame_length;
+      if (edge_now() - command_edge > COMMIT_READY_SLOTS + 2 * frame_length)
+        end_test("carrier commit not applied");
+    end
+    commit_pending = 1'b0;
+    pulse_bank = 1 - pulse_bank;
+    pulse_valid = 1'b1;
+    figure("freeze", $sformatf("commit at edge %0d applied at frame start %0d", command_edge,
+                               apply_frame));
+
+    deadline = edge_now() + (freeze_frames + 4) * frame_length + ITERATION_TIMEOUT / 4;
+    while (capture_entries() == entries && edge_now() < deadline) begin
+      run_slots(STATE_POLL);
+      poll_state();
+    end
+    if (capture_entries() == entries) end_test("adaptation did not resume after the freeze");
+    resume_edge = engine_entry_edge;
+    figure("resume", $sformatf("state %0d at edge %0d, %0d frames after the swap", engine,
+                               resume_edge, (resume_edge - apply_frame) / frame_length));
+    if (resume_edge < apply_frame + freeze_frames * frame_length)
+      tb_error($sformatf("capture at edge %0d before FREEZE_FRAMES %0d after frame start %0d",
+                         resume_edge, freeze_frames, apply_frame));
+    if (engine != ENGINE_CAPTURE)
+      tb_error($sformatf("adaptation resumed in state %0d, not with a Gram capture", engine));
+    read_count(CNT_ITER, iter_after);
+    if (iter_after != iter_before) tb_error("the abandoned iteration was counted in ITER");
+    wait_outcomes(1, 2 * ITERATION_TIMEOUT, "adapt_freeze iteration after the freeze");
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_freeze stop");
+  endtask
+
+  // ==========================================================================
+  // adapt_gap: adc_valid gap during a reference capture
+  // ==========================================================================
+  // CFR runs with the fair-share steps at their reset values, so that the
+  // controller keeps moving weights or the threshold between holds
+  task test_adapt_gap();
+    int        frame_length;
+    int        rejects;
+    int        first;
+    int        count;
+    int        deadline;
+    int        changes_released;
+    bit [31:0] stat;
+    adapt_setup(ADAPT_SLOTS, 3000000);
+    frame_length = 1 << frame_log2;
+    run_until(1000);
+    cfr_cfg = {12'h0, 4'(GAP_CFR_WINDOW), 16'(GAP_CFR_THRESH)};
+    reg_write(REG_CFR_CFG, cfr_cfg);
+    write_ctrl_bit(CTRL_CFR_EN, 1'b1);
+    for (int c = 0; c < num_carriers && c < modulator.carriers.size(); c++)
+      write_carrier(c, modulator.carriers[c], 1'b1);
+    reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
+    monitor.exact_close(master.done_edge - PULSE_REACH);
+    commit_pending = 1'b1;
+    poll_state();
+    while (state_word[STATE_COMMIT_PEND] && error_count == 0) poll_for(STATE_POLL * 8);
+    commit_pending = 1'b0;
+    pulse_bank = 1 - pulse_bank;
+    pulse_valid = 1'b1;
+    watch_cfr = 1'b1;
+
+    adapt_enable(1'b1);
+    wait_engine(ENGINE_REFERENCE, 2 * ITERATION_TIMEOUT, "adapt_gap reference capture");
+    read_count(CNT_REJ_GAP, rejects);
+
+    // A gap DISTURB_RAW edges into the raw window of the current frame's
+    // capture, placed only while the reference capture is seen running
+    count = rejects;
+    deadline = edge_now() + ITERATION_TIMEOUT;
+    while (count == rejects && engine == ENGINE_REFERENCE && edge_now() < deadline) begin
+      first = (edge_now() / frame_length) * frame_length + CAP_FRAME_LEAD + CAP_ACT_TO_DAC -
+              CAP_RAW_LEAD + plant_delay + DISTURB_RAW;
+      if (first < edge_now() + 2 * STATE_POLL) first += frame_length;
+      run_until(first - 2 * STATE_POLL);
+      poll_state();
+      if (engine == ENGINE_REFERENCE) begin
+        plant.receiver.gap_from = first;
+        plant.receiver.gap_to = first + DISTURB_SLOTS;
+      end
+      run_until(first + cap_depth);
+      poll_state();
+      read_count(CNT_REJ_GAP, count);
+    end
+    if (count != rejects + 1)
+      tb_error($sformatf("REJ_GAP %0d after a gap in a reference capture, expected %0d", count,
+                         rejects + 1));
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_REASON+:4] != REASON_GAP)
+      tb_error($sformatf("ADP_STAT reason %0d after an adc_valid gap", stat[STAT_REASON+:4]));
+    if (state_word[STATE_TRIAL]) tb_error("trial swapped in after a rejected reference capture");
+    cover_hit("adc_valid gap in a reference capture");
+
+    changes_released = cfr_changes;
+    wait_engine(ENGINE_REFERENCE, 2 * ITERATION_TIMEOUT, "adapt_gap retry");
+    changes_released = cfr_changes - changes_released;
+    wait_outcomes(1, 2 * ITERATION_TIMEOUT, "adapt_gap judgement after the retry");
+    if (engine_entries[ENGINE_EVALUATE] == 0) tb_error("no evaluation capture after the retry");
+    figure("cfr_changes", $sformatf("%0d in all, %0d between the rejection and the retry",
+                                    cfr_changes, changes_released));
+    if (changes_released > 0) cover_hit("CFR changed while the hold was released");
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_gap stop");
+  endtask
+
+  // ==========================================================================
+  // adapt_build: one checked step and one iteration on a non-default build
+  // ==========================================================================
+  task test_adapt_build();
+    plant_delay = 100;
+    adapt_setup(ADAPT_SLOTS, 3000000, 0.0, 117.7);
+    reg_check(REG_BUILD, build_value(num_carriers, dpd_order, dpd_memory, cap_depth), '1, "BUILD");
+    run_until(1000);
+    adapt_enable(1'b0, 1'b1);
+    wait_engine_left(ENGINE_IDLE, START_TIMEOUT, "adapt_build step");
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_build step");
+    step_checkpoint("step");
+    adapt_disable();
+    poll_state();
+    adapt_enable(1'b0);
+    wait_outcomes(1, 2 * ITERATION_TIMEOUT, "adapt_build iteration");
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_build stop");
+    adapt_disable();
+    cover_hit("adaptation on a non-default build");
+  endtask
