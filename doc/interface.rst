@@ -150,7 +150,9 @@ Changes are applied at one of two kinds of point.
   peak whose sample is in slot ``F`` or later, in both passes, and to no peak
   of an earlier slot. The registers are sampled at edge ``F-1``, so a write
   that completes at edge ``F-1`` or ``F`` is first seen by the next frame
-  start.
+  start. While the adaptation loop holds the CFR state (section 7.5), frame
+  starts keep the threshold, window, enable and pulse bank in force, and a
+  change waits for the first frame start after the hold.
 * At one sample boundary. ``DPD_BYPASS``, ``LIM_EN``, ``LIM_CFG`` and a
   coefficient bank swap apply from one slot ``S`` on. Every output slot before
   ``S`` uses the old setting and every slot from ``S`` on uses the new one.
@@ -463,8 +465,9 @@ processing range it forms the exact fixed-point Gram matrix
 ``g[p] = sum conj(phi_p(n)) * e[n]``.
 
 The solve works in binary32 arithmetic (sign, 8-bit exponent, 24-bit
-significand, round to nearest even, subnormal results and operands flushed to
-zero) on the equilibrated and regularized system.
+significand, round to nearest even, subnormal operands read as zero and
+results flushed to zero when they are subnormal after rounding) on the
+equilibrated and regularized system.
 
 #. Equilibration. ``D[p] = 1/sqrt(R[p][p])``, except that ``D[p] = 0`` when
    ``R[p][p]`` is below ``2^-20`` of the largest diagonal entry. Then
@@ -484,8 +487,9 @@ one unit in the last place). The candidate is computed in binary32 as
 ``a_new[p] = sat16(rne(a[p] + mu_eff * delta[p] * 2^F_k))``, where ``a`` is
 the committed set, ``F_k`` the fraction bits of the coefficient's order
 (section 6.2) and ``mu_eff = MU/32768 * 2^-h`` with ``h`` the number of
-rollbacks since the last acceptance (at most 8). It is written into a bank
-that holds neither the committed set nor a trial, which clears that bank's
+rollbacks since the last acceptance (at most 8). ``MU``, ``LAMBDA`` and ``h``
+are sampled when the step starts. The candidate is written into a bank that
+holds neither the committed set nor a trial, which clears that bank's
 host-loaded flag. A failed solve writes nothing.
 
 7.5 Iteration, evaluation and rollback
@@ -505,7 +509,8 @@ frames after the previous capture start. One iteration runs as follows.
    tagged as the trial.
 #. Evaluation capture at the next permitted frame start.
 #. Judgement. When ``|P_t - P_r| > (MARGIN/262144) * P_r`` the input power
-   changed too much between the two captures. The committed set is restored
+   changed too much between the two captures. Both judgements are evaluated
+   in binary32, the products from left to right. The committed set is restored
    and the pair is repeated from step 3, with no rollback counted. Otherwise
    the trial is rolled back when
    ``E_t * P_r > (1 + MARGIN/65536) * E_r * P_t`` (binary32 products) and
@@ -537,7 +542,10 @@ and both reason codes are reported in ``ADP_STAT``. More than
 
 A carrier commit request, entering DPD bypass and clearing ``ADAPT_EN`` each
 abandon the iteration in progress and roll back an active trial. The engine
-reports idle only after that. After a carrier commit, adaptation resumes by
+reports idle only after that. A capture or Newton step already running is
+completed first and its result discarded, so the engine can take up to the
+length of a capture plus a Newton step to report idle. A rejection or solve
+failure of such discarded work is still counted. After a carrier commit, adaptation resumes by
 itself ``FREEZE_FRAMES`` frames after the pulse bank swap, with a fresh Gram
 capture. Requests that meet in one cycle are ordered: freeze rollback, then
 accept or rollback, then trial swap, then host swap.
@@ -677,8 +685,10 @@ allowed. Writes follow section 6.4.
 memory in [17:16] (0 actuator input ``u``, 1 raw feedback, 2 aligned
 feedback). A read of ``CAP_DATA`` (0x804, RO) returns the selected sample, I
 in [15:0] and Q in [31:16], and then increments the index. Raw feedback
-samples are sign-extended from 14 bits, and an index beyond the memory reads
-zero. ``CAP_DATA`` reads return ``pslverr`` while the engine is not idle.
+samples are sign-extended from 14 bits. The memories hold ``CAP_DEPTH + 8``
+(``u`` and aligned feedback) and ``CAP_DEPTH + 88`` (raw feedback) samples.
+An index beyond them and memory select 3 read zero, and their contents are
+not defined after reset. ``CAP_DATA`` reads return ``pslverr`` while the engine is not idle.
 
 8.6 Step window
 ---------------
@@ -686,7 +696,7 @@ zero. ``CAP_DATA`` reads return ``pslverr`` while the engine is not idle.
 The solved step ``delta[p]`` of the last Newton step is at
 ``0x900 + 8*p`` (real part) and ``0x904 + 8*p`` (imaginary part), binary32,
 for ``p = 0 .. K*M-1``. Reads return ``pslverr`` while the engine is not idle.
-Other addresses from 0x900 to 0x9FC are unmapped.
+Other addresses from 0x900 to 0xAFC are unmapped.
 
 9. Requests that meet
 =====================
