@@ -133,7 +133,7 @@ def read_dispositions():
 def draw(arguments):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     added = []
     for spec in arguments.unit:
         path, count, test = spec.split(":")
@@ -161,7 +161,11 @@ def apply_row(row, root):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # edits above the line move it: follow it when its text is unique
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
@@ -189,7 +193,7 @@ def run(arguments):
         for item in ("rtl", "dv", "scripts"):
             shutil.copytree(item, os.path.join(root, item))
         if not apply_row(row, root):
-            print(f"{row['id']} GONE line no longer holds the old text")
+            print(f"{row['id']} GONE the old text is no longer one line of the file")
             broken += 1
             continue
         command = arguments.runner + ["--only", row["test"], "--out", os.path.join(root, "run")]
