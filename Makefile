@@ -69,6 +69,7 @@ targets:
 # Synthesis and timing of the default build at the slow corner
 # ----------------------------------------------------------------------------
 synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD) $(BUILD)/synth syn/vl_top.sdc $(RTL_F) $(JOBS) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) \
 	    > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }

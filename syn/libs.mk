@@ -1,7 +1,7 @@
 # ============================================================================
 # libs.mk : ASAP7 slow-corner libraries for synthesis and timing
 # ============================================================================
-FLOW_HOME       ?= /opt/orfs/flow
+# FLOW_HOME comes from the environment of the OpenROAD flow scripts.
 ASAP7_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS  = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                    $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
