@@ -11,12 +11,13 @@ MODEL_F := rtl/vl_models.f
 MODEL_FILES := $(shell cat $(MODEL_F))
 TB_F    := dv/tb.f
 TESTS   := dv/cases/tests.txt
+UNIT_TESTS := vl_nwt_tb
 
 include tools/tools.mk
 include syn/libs.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-header \
-        test-sim test-verilator targets synth mutants mutants-prove tables clean
+        test-sim test-unit test-verilator targets synth mutants mutants-prove tables clean
 
 all: lint test elab
 
@@ -40,7 +41,7 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-model test-header test-sim test-verilator
+test: test-model test-header test-sim test-unit test-verilator
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model/test_model.py
@@ -52,6 +53,31 @@ test-sim:
 	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/sim -j $(JOBS) \
 	    --sim '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	    --sim-define '$(SIM_DEFINE)'
+
+# Unit testbenches, one per top, each with its own file list dv/unit/TOP.f.
+# A run that exits nonzero without a failed test line counts as one failure.
+# Random initial state goes to the unit under test, named TOP without _tb.
+UNIT_SIM  = $(subst {flist},dv/unit/$$top.f,$(subst {top},$$top,$(subst {seed},1,$(subst {defines},,$(subst {plusargs},,$(SIM_TEMPLATE))))))
+UNIT_INIT = $(subst {seed},1,$(subst vl_top,$${top%_tb},$(SIM_RANDOM_INIT)))
+
+test-unit:
+	@mkdir -p $(BUILD)/unit
+	@passed=0; failed=0; \
+	for top in $(UNIT_TESTS); do \
+	  log=$(BUILD)/unit/$$top.log; \
+	  start=$$(date +%s); \
+	  $(UNIT_SIM) $(UNIT_INIT) >$$log 2>&1; \
+	  status=$$?; \
+	  grep -E '^TEST ' $$log; \
+	  echo "$$top: exit $$status, $$(( $$(date +%s) - start )) s, log $$log"; \
+	  pass=$$(grep -cE '^TEST .* PASS$$' $$log); \
+	  fail=$$(grep -cE '^TEST .* FAIL$$' $$log); \
+	  if [ $$status -ne 0 ] && [ $$fail -eq 0 ]; then fail=1; fi; \
+	  passed=$$((passed + pass)); \
+	  failed=$$((failed + fail)); \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 test-verilator:
 	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/verilator -j $(JOBS) \

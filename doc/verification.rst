@@ -465,6 +465,25 @@ Test              Stimulus and checks
                   figure.
 ================  ================================================================================
 
+4.2 Unit testbench of the Newton engine
+---------------------------------------
+
+The Newton engine also has a testbench of its own (``dv/unit/vl_nwt_tb.sv``,
+run by ``make test-unit``), because a failed solve cannot be reached from the
+top: a capture whose Gram matrix could fail is rejected for its gain first.
+The testbench drives the engine from a behavioral capture memory. Its cases
+are listed below.
+
+==================  ==============================================================================
+Case                Stimulus and checks
+==================  ==============================================================================
+``zero_capture``    All-zero ``u`` and ``y``. Every diagonal entry is zero, so the solve must
+                    fail: ``nwt_done`` and ``nwt_fail`` pulse together once within the cycle
+                    bound, and no coefficient is written.
+``random_capture``  Random ``u`` and ``y`` with ``gi`` of one. ``nwt_done`` without ``nwt_fail``,
+                    exactly ``K*M`` writes, each index once, none to the committed bank.
+==================  ==============================================================================
+
 5. Cover points
 ===============
 

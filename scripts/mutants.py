@@ -190,13 +190,20 @@ def run(arguments):
         root = os.path.join(arguments.out, row["id"])
         shutil.rmtree(root, ignore_errors=True)
         os.makedirs(root)
-        for item in ("rtl", "dv", "scripts"):
+        for item in ("rtl", "dv", "scripts", "tools", "syn"):
             shutil.copytree(item, os.path.join(root, item))
+        shutil.copy("Makefile", root)
         if not apply_row(row, root):
             print(f"{row['id']} GONE the old text is no longer one line of the file")
             broken += 1
             continue
-        command = arguments.runner + ["--only", row["test"], "--out", os.path.join(root, "run")]
+        if row["test"].startswith("unit:"):
+            # a unit testbench runs through its own make target
+            command = ["make", "--no-print-directory", "test-unit",
+                       "UNIT_TESTS=" + row["test"][len("unit:"):],
+                       "BUILD=" + os.path.join(root, "run")]
+        else:
+            command = arguments.runner + ["--only", row["test"], "--out", os.path.join(root, "run")]
         result = subprocess.run(command, cwd=root, capture_output=True, text=True)
         log = result.stdout + result.stderr
         open(os.path.join(root, "run.log"), "w").write(log)
