@@ -349,6 +349,11 @@ Test             Stimulus and checks
                  head peak leaves one of them unserved. The isolated peaks found are
                  written as ``C`` records, and ``UNSERVED1`` is checked against the
                  peak search.
+``cnt_collide``  A run of 1,400 underflow slots with ``UNDERFLOW`` cleared after 700 of
+                 them, so that the clear meets an increment. After the counts settle
+                 the count must be at least one more than the underflow slots after the
+                 clear and at most those from 300 slots before it, with the overflow bit
+                 clear. The model decides the exact count.
 ``params``       Run on five builds: ``NUM_CARRIERS`` 1, ``DPD_ORDER`` 3 and 9,
                  ``DPD_MEMORY`` 1 and 6. ``BUILD``, both coefficient banks, unmapped
                  carrier and coefficient addresses, one CFR commit and one random set.
@@ -447,6 +452,23 @@ Test                Stimulus and checks
 ``adapt_build``     ``DPD_ORDER`` 3 and 9, ``DPD_MEMORY`` 1 and 6, ``CAP_DEPTH`` 1,024 and
                     8,192, with ``PLANT_DELAY`` 100 and a latency of 117.7. One checked
                     step, then one judged iteration.
+``adapt_reject``    ``PLANT_DELAY`` 98 against the plant latency of 130.4, which puts the
+                    correlation peak at lag 65.4, beyond the lag range. Gram captures are
+                    rejected until ``REJ_CORR`` moves, with reason 5 in ``ADP_STAT`` and
+                    ``CAP_REJECT`` set. Then ``PLANT_DELAY`` 128 and ``GAIN_MIN`` 1.0, above
+                    the receiver gain of 0.71, until ``REJ_GAIN`` moves with reason 6. No
+                    other reject counter moves in either phase, no trial is swapped in and
+                    ``ITER`` stays 0.
+``adapt_power``     One iteration. The stimulus drops by 3 dB once the trial is swapped in,
+                    between the reference and the evaluation capture. The pair must be
+                    repeated from the reference capture with the trial ended, ``ROLLBACK``
+                    and ``ACCEPT`` unchanged and ``h`` 0, and ``ADP_PTRIAL`` must show the
+                    drop against ``ADP_PREF``. The repeated pair is then judged.
+``adapt_halve``     Single iterations with a noise burst on ten evaluation captures.
+                    ``ROLLBACK`` and the iteration count of ``ADP_STAT`` follow each
+                    round, and ``h`` rises to 8 and stays there. The last candidate is
+                    checked with ``h`` 8, and the number of coefficients that ``h`` 9 would
+                    change is written as a figure.
 ==================  ==============================================================================
 
 The target runs of ``dv/cases/targets.txt`` are listed below.
@@ -516,6 +538,7 @@ isolated peak at Tc-1, at Tc and at Tc+1    ``thresh_edge``
 tie inside the window and one slot outside  ``thresh_edge``
 input disabled in traffic                   ``underflow``
 counter clear during increments             ``underflow``
+counter clear meets an increment            ``cnt_collide``
 byte strobes, counter cleared               ``regs``
 irq raised and cleared                      ``regs``
 step at default drive and at low drive      ``adapt_step``
@@ -533,14 +556,16 @@ carrier commit during a capture             ``adapt_freeze``
 adc_valid gap in a reference capture        ``adapt_gap``
 CFR changed while the hold was released     ``adapt_gap``
 adaptation on a non-default build           ``adapt_build``
+capture rejected: CORR, GAIN                ``adapt_reject``
+pair repeated after a power change          ``adapt_power``
+step halvings at the cap                    ``adapt_halve``
 stream transfer, underflow, gap run          ``vl_axis_chk`` cover properties
 APB read, write, errors, strobes, no idle    ``vl_apb_chk`` cover properties
 ==========================================  ===================================================
 
 The counter overflow at ``0x7FFFFFFF`` is not reached, and a shadow write
 completes at exactly edge ``F-1`` only when a polled write lands there. The
-adaptation tests do not reach the cap of eight step halvings, a failed solve,
-the CORR and GAIN reject reasons, or requests of section 9 of the
+adaptation tests do not reach a failed solve or requests of section 9 of the
 specification that meet in one cycle. Whether the fair-share controller moves
 the CFR state while the hold is released depends on its measurement, so that
 case is a cover point and not a check.

@@ -1215,3 +1215,210 @@
     adapt_disable();
     cover_hit("adaptation on a non-default build");
   endtask
+
+  // ==========================================================================
+  // adapt_reject: CORR and GAIN rejections of the Gram capture
+  // ==========================================================================
+  // Captures are retried every permitted frame start, so a phase runs until
+  // its counter moves and the counts are then compared by reason only
+  task reject_phase(int reason, int counter, string what);
+    int        start_count[REASON_GAIN+1];
+    int        end_count[REASON_GAIN+1];
+    int        deadline;
+    bit [31:0] stat;
+    for (int index = REASON_CLIP; index <= REASON_GAIN; index++)
+      read_count(CNT_REJ_CLIP + index - REASON_CLIP, start_count[index]);
+    reg_write(REG_STATUS, 32'h1 << ST_CAP_REJECT);
+    adapt_enable(1'b1);
+    deadline = edge_now() + ITERATION_TIMEOUT;
+    end_count = start_count;
+    while (end_count[reason] == start_count[reason] && edge_now() < deadline &&
+           error_count == 0) begin
+      poll_for(STATE_POLL * 4);
+      read_count(counter, end_count[reason]);
+    end
+    if (end_count[reason] == start_count[reason])
+      tb_error($sformatf("%s capture not rejected", what));
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_REASON+:4] != reason)
+      tb_error($sformatf("ADP_STAT reason %0d after a %s rejection, expected %0d",
+                         stat[STAT_REASON+:4], what, reason));
+    expect_status(ST_CAP_REJECT, 1'b1, "CAP_REJECT");
+    if (state_word[STATE_TRIAL]) tb_error($sformatf("trial swapped in after a %s rejection", what));
+
+    // a capture running at the clear is finished and may still be counted
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, {what, " stop"});
+    for (int index = REASON_CLIP; index <= REASON_GAIN; index++)
+      read_count(CNT_REJ_CLIP + index - REASON_CLIP, end_count[index]);
+    for (int index = REASON_CLIP; index <= REASON_GAIN; index++)
+      if (index != reason && end_count[index] != start_count[index])
+        tb_error($sformatf("reject counter of reason %0d moved from %0d to %0d in the %s phase",
+                           index, start_count[index], end_count[index], what));
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_REASON+:4] != reason)
+      tb_error($sformatf("ADP_STAT reason %0d after the %s phase", stat[STAT_REASON+:4], what));
+    figure($sformatf("rejections_%0d", reason),
+           $sformatf("%0d %s rejections", end_count[reason] - start_count[reason], what));
+    cover_hit({"capture rejected: ", what});
+  endtask
+
+  task test_adapt_reject();
+    int        iter;
+    bit [31:0] qual;
+    plant_delay = REJECT_PLANT_DELAY;
+    adapt_setup(ADAPT_SLOTS, 3000000);
+    run_until(1000);
+    tb_note($sformatf("PLANT_DELAY %0d puts the correlation peak near lag %0.1f", plant_delay,
+                      1.0 + plant.receiver.latency - real'(plant_delay) + 32.0));
+
+    // correlation peak beyond lag 63
+    reject_phase(REASON_CORR, CNT_REJ_CORR, "CORR");
+
+    // nominal delay, GAIN_MIN above the receiver gain
+    plant_delay = PLANT_DELAY_RESET;
+    reg_write(REG_CAP_CFG, 32'(plant_delay));
+    reg_read(REG_CAP_QUAL, qual);
+    qual[23:16] = 8'(REJECT_GAIN_MIN);
+    reg_write(REG_CAP_QUAL, qual);
+    reject_phase(REASON_GAIN, CNT_REJ_GAIN, "GAIN");
+
+    read_count(CNT_ITER, iter);
+    if (iter != 0) tb_error($sformatf("ITER %0d with every capture rejected", iter));
+  endtask
+
+  // ==========================================================================
+  // adapt_power: input power step between the captures of a pair
+  // ==========================================================================
+  // The stimulus drops by POWER_STEP_DB once the trial is swapped in, which
+  // is after the reference capture and before the evaluation capture starts.
+  task test_adapt_power();
+    int        frame_length;
+    int        change_edge;
+    int        references;
+    int        rollbacks;
+    int        accepts;
+    int        deadline;
+    real       scale = $pow(10.0, -POWER_STEP_DB / 20.0);
+    real       margin;
+    real       pr;
+    real       pt;
+    bit [31:0] stat;
+    bit [31:0] value;
+    adapt_setup(ADAPT_SLOTS, 3000000);
+    frame_length = 1 << frame_log2;
+    margin = real'(adp_cfg[31:16]) / real'(MARGIN_ONE);
+    run_until(1000);
+    adapt_enable(1'b0);
+    wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_power trial");
+    references = engine_entries[ENGINE_REFERENCE];
+    read_count(CNT_ROLLBACK, rollbacks);
+    read_count(CNT_ACCEPT, accepts);
+
+    change_edge = edge_now();
+    foreach (source.stream_i[n]) begin
+      source.stream_i[n] = shortint'(round_real(real'(source.stream_i[n]) * scale));
+      source.stream_q[n] = shortint'(round_real(real'(source.stream_q[n]) * scale));
+    end
+    tb_note($sformatf("stimulus down by %0.1f dB from edge %0d, %0d slots before a frame start",
+                      POWER_STEP_DB, change_edge,
+                      frame_length - change_edge % frame_length));
+    if (frame_length - change_edge % frame_length < POWER_STEP_LEAD)
+      tb_error($sformatf("trial swapped in at edge %0d, too close to the next frame start",
+                         change_edge));
+
+    // judged as a power change: trial ended, nothing counted, pair repeated
+    deadline = edge_now() + ITERATION_TIMEOUT;
+    while (engine_entries[ENGINE_REFERENCE] == references && engine != ENGINE_IDLE &&
+           edge_now() < deadline && error_count == 0)
+      poll_for(STATE_POLL);
+    if (engine_entries[ENGINE_REFERENCE] == references)
+      end_test($sformatf("no repeated reference capture after the power step, STATE.ENGINE %0d",
+                         engine));
+    expect_count(CNT_ROLLBACK, rollbacks, "ROLLBACK after a power change");
+    expect_count(CNT_ACCEPT, accepts, "ACCEPT after a power change");
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_HALVINGS+:4] != 0)
+      tb_error($sformatf("h is %0d after a repeated pair", stat[STAT_HALVINGS+:4]));
+    if (state_word[STATE_TRIAL]) tb_error("trial still active in the repeated reference capture");
+    reg_read(REG_ADP_PREF, value);
+    pr = from_binary32(value);
+    reg_read(REG_ADP_PTRIAL, value);
+    pt = from_binary32(value);
+    figure("power_step", $sformatf("P_r %g P_t %g, ratio %0.2f dB", pr, pt,
+                                   (pr > 0.0 && pt > 0.0) ? 10.0 * $log10(pt / pr) : 0.0));
+    if (pr - pt <= margin / 4.0 * pr)
+      tb_error($sformatf("P_t %g against P_r %g does not show the power step", pt, pr));
+    cover_hit("pair repeated after a power change");
+
+    // the repeated pair is judged on equal powers
+    wait_outcomes(1, 2 * ITERATION_TIMEOUT, "adapt_power repeated pair");
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_power stop");
+    if (engine_entries[ENGINE_EVALUATE] < 2)
+      tb_error($sformatf("%0d evaluation captures seen, expected 2",
+                         engine_entries[ENGINE_EVALUATE]));
+    adapt_disable();
+  endtask
+
+
+  // ==========================================================================
+  // adapt_halve: forced rollbacks past the cap of h
+  // ==========================================================================
+  // Coefficients of the candidate bank that a step with this h would not give
+  function int candidate_changes(int committed, int halvings);
+    int  changes = 0;
+    real mu_eff = real'(adp_cfg[15:0]) / real'(MU_ONE) * $pow(2.0, -real'(halvings));
+    for (int k = 1; k <= dpd_order; k++) begin
+      for (int m = 0; m < dpd_memory; m++) begin
+        int        p = (k - 1) * dpd_memory + m;
+        int        index = COEF_STRIDE * (k - 1) + m;
+        real       scale = $pow(2.0, real'((k == 1) ? 14 : 12));
+        bit [31:0] old = bank_seen[committed][index];
+        bit [31:0] seen = bank_seen[1-committed][index];
+        int        new_re = candidate_part(shortint'(old[15:0]), step_re[p], mu_eff, scale);
+        int        new_im = candidate_part(shortint'(old[31:16]), step_im[p], mu_eff, scale);
+        if (shortint'(seen[15:0]) != new_re || shortint'(seen[31:16]) != new_im) changes++;
+      end
+    end
+    return changes;
+  endfunction
+
+  // As in adapt_rollback, a noise burst on every evaluation capture forces the
+  // rollbacks. The last candidate is solved with h at its cap.
+  task test_adapt_halve();
+    bit [31:0] stat;
+    int        committed;
+    int        expected;
+    adapt_setup(ADAPT_SLOTS, 8000000);
+    run_until(1000);
+    for (int round = 0; round < HALVE_ROUNDS && error_count == 0; round++) begin
+      committed = int'(state_word[STATE_COEF_COMMIT]);
+      adapt_enable(1'b0);
+      wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_halve trial");
+      plant.receiver.noise_burst = 1'b1;
+      wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_halve judgement");
+      plant.receiver.noise_burst = 1'b0;
+      read_outcome();
+      reg_read(REG_ADP_STAT, stat);
+      expected = (round + 1 < HALVINGS_MAX) ? round + 1 : HALVINGS_MAX;
+      if (seen_rollback != round + 1)
+        tb_error($sformatf("ROLLBACK %0d after %0d forced failures", seen_rollback, round + 1));
+      if (stat[STAT_HALVINGS+:4] != expected)
+        tb_error($sformatf("h is %0d after %0d rollbacks, expected %0d", stat[STAT_HALVINGS+:4],
+                           round + 1, expected));
+      if (stat[STAT_ITERATIONS+:8] != round + 1)
+        tb_error($sformatf("ADP_STAT iterations %0d after %0d rollbacks",
+                           stat[STAT_ITERATIONS+:8], round + 1));
+      if (round == HALVE_ROUNDS - 1) begin
+        step_checkpoint("eval", committed, HALVINGS_MAX);
+        figure("uncapped", $sformatf("%0d coefficients would differ with h %0d",
+                                     candidate_changes(committed, HALVINGS_MAX + 1),
+                                     HALVINGS_MAX + 1));
+      end
+      adapt_disable();
+      poll_for(STATE_POLL * 4);
+    end
+    if (seen_accept != 0) tb_error($sformatf("ACCEPT %0d with every evaluation disturbed",
+                                             seen_accept));
+    cover_hit("step halvings at the cap");
+  endtask

@@ -26,6 +26,26 @@ localparam int  RECOMMIT_THRESH   = 8520;
 localparam int  RECOMMIT_WINDOW   = 4;
 localparam int  RECOMMIT_LEAD_MAX = 600;
 
+// ----------------------------------------------------------------------------
+// Counter collision
+// ----------------------------------------------------------------------------
+localparam int  COLLIDE_SLOTS     = 12000;
+localparam int  COLLIDE_RUN       = 1400;     // underflow slots, the clear in the middle
+localparam int  COUNT_LATENCY     = 300;      // event to counter, at most
+
+// ----------------------------------------------------------------------------
+// Rejections, power step and step halvings
+// ----------------------------------------------------------------------------
+// PLANT_DELAY 98 against the plant latency of 130.4 puts the correlation peak
+// at lag 65.4, beyond the last lag of 63. GAIN_MIN is 1.0 in Q2.6, above the
+// receiver gain of 0.71.
+localparam int  REJECT_PLANT_DELAY = 98;
+localparam int  REJECT_GAIN_MIN    = 64;
+localparam real POWER_STEP_DB      = 3.0;
+localparam int  POWER_STEP_LEAD    = 64;      // slots from the trial swap to the frame start
+localparam int  HALVE_ROUNDS       = 10;
+localparam int  HALVINGS_MAX       = 8;
+
 class vl_tests extends vl_env;
 
   function new(virtual vl_sys_if sys, virtual vl_axis_if axis, virtual vl_apb_if apb,
@@ -903,6 +923,58 @@ class vl_tests extends vl_env;
   endtask
 
   // --------------------------------------------------------------------------
+  // cnt_collide: UNDERFLOW cleared in the middle of an underflow run
+  // --------------------------------------------------------------------------
+  // Every slot of the run increments the counter, so the clear meets an
+  // increment whatever the counter latency. The count is then that of the
+  // slots from clear_edge - L on, with L the latency, and never zero.
+  task test_cnt_collide();
+    vl_carrier carrier;
+    int        run_first;
+    int        run_last;
+    int        clear_edge;
+    int        low;
+    int        high;
+    bit [31:0] count;
+    carrier = new(-12.0, 1, 1'b0, 0);
+    modulator.add(carrier);
+    load_stream(COLLIDE_SLOTS + 4000, 0.12);
+    start_test(COLLIDE_SLOTS);
+    run_until(2000);
+    check_counter(CNT_UNDERFLOW, monitor.underflows(0, segment_edge + 1),
+                  "UNDERFLOW before the run");
+
+    // clear half way through the run
+    source.paused = 1'b1;
+    run_first = edge_now();
+    run_slots(COLLIDE_RUN / 2);
+    reg_write(counter_addr(CNT_UNDERFLOW), 32'h0);
+    clear_edge = master.done_edge;
+    run_slots(COLLIDE_RUN / 2);
+    source.paused = 1'b0;
+    run_last = edge_now();
+    tb_note($sformatf("underflow run from edge %0d to %0d, counter cleared at edge %0d",
+                      run_first, run_last, clear_edge));
+    if (clear_edge - COUNT_LATENCY <= run_first || clear_edge >= run_last - 16)
+      tb_error($sformatf("clear at edge %0d not inside the run by the counter latency",
+                         clear_edge));
+
+    // settle and read
+    run_slots(COUNT_SETTLE + 100);
+    reg_read(counter_addr(CNT_UNDERFLOW), count);
+    low = monitor.underflows(clear_edge + 1, segment_edge + 1) + 1;
+    high = monitor.underflows(clear_edge - COUNT_LATENCY, segment_edge + 1);
+    tb_note($sformatf("UNDERFLOW %0d after the clear, %0d to %0d allowed", count, low, high));
+    if (count[31]) tb_error($sformatf("UNDERFLOW %08x has its overflow bit set", count));
+    if (int'(count[30:0]) < low || int'(count[30:0]) > high)
+      tb_error($sformatf("UNDERFLOW %0d after a clear that met an increment, expected %0d to %0d",
+                         count[30:0], low, high));
+    else cover_hit("counter clear meets an increment");
+    reg_check(REG_STATUS, 32'h1 << ST_UNDERFLOW, 32'h1 << ST_UNDERFLOW, "STATUS.UNDERFLOW");
+    run_until(COLLIDE_SLOTS);
+  endtask
+
+  // --------------------------------------------------------------------------
   // regs: reset values, access types, strobes, pslverr, counters, STATUS
   // --------------------------------------------------------------------------
   function bit [31:0] expected_after_write(int index, bit [31:0] old, bit [31:0] data,
@@ -1387,6 +1459,7 @@ class vl_tests extends vl_env;
       "params":      test_params();
       "recommit":    test_recommit();
       "thresh_edge": test_thresh_edge();
+      "cnt_collide": test_cnt_collide();
       "adapt_step":  test_adapt_step();
       "adapt_loop":  test_adapt_loop();
       "adapt_target": test_adapt_target();
@@ -1399,6 +1472,9 @@ class vl_tests extends vl_env;
       "adapt_freeze": test_adapt_freeze();
       "adapt_gap":   test_adapt_gap();
       "adapt_build": test_adapt_build();
+      "adapt_reject": test_adapt_reject();
+      "adapt_power": test_adapt_power();
+      "adapt_halve": test_adapt_halve();
       default:       end_test({"unknown test ", test_name});
     endcase
   endtask
