@@ -52,9 +52,8 @@ DR-11   An enabled carrier with no signal drives the  medium     Leave carriers 
         threshold up every frame                                 share control, with a status bit
 DR-12   A frame measured under the old bank drives a  low        Update only from frames measured entirely       not built, with the fair-share measurement
         second weight step                                       under the latest bank, after a settle
-DR-13   A counter clear in the same cycle as an       low        The increment survives the clear, and a sticky  built and asserted by the sequencer
-        increment loses a count                                  overflow bit records saturation (section 8.2)   checker. No test yet drives a clear into
-                                                                                                                 the cycle of an increment
+DR-13   A counter clear in the same cycle as an       low        The increment survives the clear, and a sticky  ``cnt_collide`` (a clear inside a run of
+        increment loses a count                                  overflow bit records saturation (section 8.2)   underflow increments)
 DR-14   Target measurements need millions of cycles,  low        ``make test`` runs shortened tests, and a       ``make targets`` (``adapt_target``,
         too long for CI                                          separate target runs the full measurements      ``iter_cycles``)
 ======  ============================================  =========  ==============================================  ==========================================
@@ -80,8 +79,8 @@ R2-2    A host swap during the engine's candidate     high       A swap is accep
 R2-3    With one narrow carrier the correlation peak  medium     Fit the aligned feedback to ``u`` and its       built, but an off-centre narrow carrier
         is biased by half a sample, so the rollback              first difference by least squares and remove    keeps up to 0.21 sample (known issue). No
         decision is random                                       the residual delay                              top-level test
-R2-4    Input power falls between the two captures    high       Compare the input powers of the pair first and  built. No test drops the input power
-        of a pair, so a worse set measures better                repeat the pair when they differ by more than   inside a pair yet (known issue)
+R2-4    Input power falls between the two captures    high       Compare the input powers of the pair first and  ``adapt_power`` (a 3 dB step between the
+        of a pair, so a worse set measures better                repeat the pair when they differ by more than   captures of a pair)
                                                                  a quarter of the margin
 R2-5    At low drive the high-order Gram diagonal     medium     A diagonal entry below 2^-20 of the largest     ``adapt_step`` at low drive (-84.8 dB)
         entries are zero, so equilibration divides               sets that entry of ``D`` to zero and keeps the
