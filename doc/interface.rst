@@ -128,6 +128,13 @@ completes. Transfers to ``CAP_DATA`` may have up to four wait states.
 ``pslverr`` is valid in the completing cycle. A transfer with ``pslverr`` high
 changes no state. ``pprot`` is not used.
 
+A write that can be refused for a reason other than its address (``CMD``,
+the shadow carrier registers and the coefficient window) is judged in the
+first access cycle against the state of that cycle, and acts at the edge that
+ends it, one edge before the transfer completes. The decision and its effect
+therefore see the same state, whatever the adaptation engine does in that
+cycle. Every other write acts at the completing edge.
+
 A write updates only the bytes whose strobe is set. A field that spans
 several bytes is taken as a whole word from the register's current value with
 the strobed bytes replaced. A write command (``CMD``) acts only on the bits in
@@ -247,24 +254,43 @@ Pass 1 takes slot ``s`` in the cycle after edge ``s`` and presents it to pass
 2 ``VL_PASS_LAT`` (200) cycles later. Pass 2 presents it to the actuator 200
 cycles after that.
 
-5. Pulse synthesis and carrier commit
-=====================================
+5. Pulse synthesis and fair sharing
+===================================
+
+The composite pulse of a bank is a weighted sum of one prototype per enabled
+carrier, shifted to the carrier frequency. The weight of a carrier sets how
+much of the removed peak energy lands in its band. The fair-share controller
+measures, frame by frame, the noise that CFR puts into each carrier and
+steers the weights so that every carrier's estimated EVM is the same fraction
+of its budget. It raises the threshold when a carrier would exceed its budget.
 
 5.1 Weights
 -----------
 
-At a carrier commit each enabled carrier ``c`` (shadow ``ENABLE`` set) gets
-the weight ``w_c = floor(B_c * 16384 / SB)`` in Q2.14, where ``B_c`` is its
-shadow EVM budget and ``SB`` the sum of the shadow budgets of all enabled
-carriers. A disabled carrier has weight zero. When ``SB`` is zero every weight
-is zero. The weights take effect, and read back in ``WEIGHT``, at the frame
-start that applies the commit.
+Weights are Q2.14. A weight vector is normalized from nonnegative values
+``v_c`` as ``w_c = floor(v_c * 16384 / V)`` with ``V`` the sum of all
+``v_c``, and every weight is zero when ``V`` is zero.
+
+At a carrier commit, with ``B_c`` the shadow EVM budget and ``SB`` the sum of
+the shadow budgets of the carriers whose shadow ``ENABLE`` is set:
+
+* a carrier with shadow ``ENABLE`` clear has ``v_c = 0``,
+* a carrier enabled both in force and in its shadow keeps its weight,
+  ``v_c = w_c``, also when its frequency, class or budget changes,
+* a newly enabled carrier is seeded from its budget,
+  ``v_c = floor(B_c * 16384 / SB)``.
+
+The new weights take effect, and read back in ``WEIGHT``, at the frame start
+that applies the commit. A weight update of the controller (section 5.5) takes
+its values from the weights in force.
 
 5.2 Composite pulse
 -------------------
 
-The pulse for the new bank is built from the shadow frequency word ``f_c``,
-pulse class ``k_c`` and weight of each enabled carrier:
+The pulse for the new bank is built from the frequency word ``f_c``, pulse
+class ``k_c`` and weight ``w_c`` of each enabled carrier. A commit takes the
+frequency, class and enable from the shadow registers, and a weight update
+takes them from the registers in force.
 
 * ``p[0] = (16384, 0)``.
 * For ``t = 1..127``, per enabled carrier:
@@ -302,6 +328,126 @@ bank is then invalid and CFR passes the signal through.
 
 While ``COMMIT_PEND`` is set, a write to a shadow carrier register or to
 ``CMD.COMMIT`` returns ``pslverr`` and changes nothing.
+
+A commit takes priority over a weight update. A commit requested while an
+update is being synthesized waits for that synthesis to end and then
+overwrites the idle bank. An update not yet applied when a commit is
+requested is discarded.
+
+5.4 Share measurement
+---------------------
+
+The controller measures each frame at the pass-2 output. For slot ``n`` it
+takes the CFR input ``x[n] = u[n] + r[n]``, which equals the pass-1 input
+sample, and the removed signal saturated to 16 bits, ``rs[n] = sat16(r[n])``.
+Frame ``F`` covers the slots ``n = F .. F'-1`` up to the next frame start
+``F'``, and ``j = n - F`` is the slot's index in the frame. The carriers,
+frequencies and classes are those in force for the frame.
+
+For each enabled carrier ``c`` and for each of the two signals ``s = x`` and
+``s = rs``:
+
+#. Downmix. With ``theta = (j * f_c) mod 2^32`` and
+   ``i = ((theta + 2^21) >> 22) mod 1024``,
+   ``a_re = (s_re*COS[i] + s_im*SIN[i]) >>> 14`` and
+   ``a_im = (s_im*COS[i] - s_re*SIN[i]) >>> 14``, each 17 bits.
+#. Integrators. Three cascaded integrators, modulo 2^38 and zero before
+   ``j = 0``: ``I1[j] = I1[j-1] + a[j]``, ``I2[j] = I2[j-1] + I1[j]``,
+   ``I3[j] = I3[j-1] + I2[j]``.
+#. Decimation by ``D = 2^(7-k_c)`` (128, 64, 32 and 16 for classes 0 to 3).
+   Output ``m`` is taken at ``j = (m+1)*D - 1`` for every such ``j`` in the
+   frame: ``z[m] = I3[j]``.
+#. Combs, modulo 2^38 and zero before ``m = 0``: ``C1[m] = z[m] - z[m-1]``,
+   ``C2[m] = C1[m] - C1[m-1]``, ``C3[m] = C2[m] - C2[m-1]``, read as signed.
+#. Scale and power. ``o = sat16(C3[m] >>> (3*(7-k_c)))`` per component and
+   ``p[m] = o_re^2 + o_im^2``.
+#. Sum. ``A`` is the sum of ``p[m]`` over the outputs whose ``j`` is at least
+   ``VL_FSC_SETTLE`` (640), exact (48 bits).
+
+The settle interval covers a pulse tail and the integrators' response, so
+``A`` holds only slots whose cancellation and filter history lie in the
+frame. The results are ``A_x[c]`` and ``A_r[c]``.
+
+The decimating filter weights the band centre more than a matched filter
+does. The clipping noise sits nearer the centre of a carrier than its signal,
+so the raw ratio reads high, by up to 1 dB for the narrowest class. The noise
+is therefore scaled by a constant ``Kc[k]`` per class, computed by the table
+generator from the prototype spectrum, the raised-cosine signal spectrum
+(roll-off 0.1) and the filter response, so that the corrected ratio equals the
+matched-filter EVM for those spectra. The constants are listed below.
+
+=====  =============  ===========
+Class  ``Kc[k]``      binary32
+=====  =============  ===========
+0      0.80220        0x3F4D5CEA
+1      0.82806        0x3F53FBBA
+2      0.90161        0x3F66CFD7
+3      0.94598        0x3F722B6B
+=====  =============  ===========
+
+5.5 Weight and threshold control
+--------------------------------
+
+After a frame that is used (section 5.6) the controller evaluates, in
+binary32 (section 7.4 rounding rules, products from left to right, sums in
+carrier order), for each enabled carrier ``c`` of class ``k``:
+
+* signal ``S_c = fl(A_x[c]) * 2^(7-k)``,
+* noise ``N_c = fl(A_r[c]) * 2^(7-k) * Kc[k]``,
+* allowance ``Q_c = S_c * b_c * b_c`` with ``b_c = fl(B_c) * 2^-16`` and
+  ``B_c`` the budget in force,
+
+where ``fl`` converts an integer to binary32. The scale by ``2^(7-k)`` makes
+the sums of every class count per slot.
+
+A carrier is silent when ``S_c < fl(SIGNAL_FLOOR) * 2^(FRAME_LOG2 + 8)``,
+with ``FRAME_LOG2`` in force when the frame started. A silent carrier sets
+``STATUS.SILENT`` and takes no part below. The other enabled carriers are
+live. When no carrier is live, nothing else happens. Otherwise, with
+``SQ = sum Q_c`` and ``SN = sum N_c`` over the live carriers:
+
+* a live carrier is over budget when ``N_c > Q_c`` and has margin when
+  ``2 * N_c <= Q_c``,
+* a live carrier is over its share when ``N_c * SQ > SN * Q_c``.
+
+The threshold in force is ``T = THRESH + O``, with ``O`` an offset that reset
+clears. When a live carrier is over budget and
+``THRESH + O + THR_STEP <= THR_MAX``, the update raises the threshold,
+``O = O + THR_STEP``, sets ``STATUS.THR_RAISED`` and keeps the weights.
+Otherwise it steps the weights, and when ``O > 0`` and every live carrier has
+margin it also lowers the threshold, ``O = max(0, O - THR_STEP)``. A weight
+step forms ``v_c = max(256, w_c * (256 - WEIGHT_STEP))`` for a live carrier
+over its share, ``v_c = w_c * (256 + WEIGHT_STEP)`` for another live carrier,
+``v_c = 256 * w_c`` for a silent carrier and ``v_c = 0`` for a disabled one,
+and normalizes them (section 5.1). Either way the update ends in a synthesis
+with the registers in force (section 5.2). The floor of 256 keeps a weight
+from reaching zero, where a multiplicative step could no longer move it.
+
+Each used frame also updates ``SHARE`` of every carrier: the measured share
+``N_c / SN`` and the estimated EVM ``sqrt(N_c / S_c)``, both Q0.16 truncated
+and saturated at 0xFFFF, and both zero for a carrier that is not live. They
+are computed with the reciprocal and reciprocal square root of section 7.4
+and are within 2 LSB of the exact values of the binary32 operands.
+
+5.6 Update timing
+-----------------
+
+The decision from frame ``F`` is taken at edge ``F' + VL_FSC_DECIDE``
+(2,048), where ``F'`` is the next frame start. The frame is used only when
+all of the following hold:
+
+* its context was active (``CFR_EN`` set and its pulse bank valid),
+* the context loaded at ``F'`` has the same threshold, window and enable,
+* from edge ``F-1`` to the decision edge no commit was requested or pending,
+  and no weight update was decided, being synthesized or waiting.
+
+A used frame with at least one live carrier decides an update. Its pulse is
+synthesized into the idle bank, and the new weights, pulse bank and offset
+``O`` take effect together at the first frame start ``F''`` with
+``F'' >= F' + 2*VL_FSC_DECIDE`` at which the CFR state is not held
+(section 7.5). ``WEIGHT`` and ``CFR_EFF`` show them from that frame start.
+Because the frames measured while an update waits are not used, every update
+is judged by a frame that was measured entirely under the one before it.
 
 6. Actuator
 ===========
@@ -477,8 +623,6 @@ equilibrated and regularized system.
    ``Dg`` real diagonal. The solve fails when a pivot falls below
    ``lambda/4`` or any result overflows.
 #. Forward and back substitution give ``z``.
-#. One refinement step: ``r = h - S*z`` is solved with the same factors and
-   added to ``z``.
 #. The step is ``delta[p] = D[p]*z[p]``, readable in the step window
    (section 8.6).
 
@@ -508,17 +652,29 @@ frames after the previous capture start. One iteration runs as follows.
 #. Trial swap at a sample boundary. The candidate bank becomes active and is
    tagged as the trial.
 #. Evaluation capture at the next permitted frame start.
-#. Judgement. When ``|P_t - P_r| > (MARGIN/262144) * P_r`` the input power
-   changed too much between the two captures. Both judgements are evaluated
-   in binary32, the products from left to right. The committed set is restored
-   and the pair is repeated from step 3, with no rollback counted. Otherwise
-   the trial is rolled back when
-   ``E_t * P_r > (1 + MARGIN/65536) * E_r * P_t`` (binary32 products) and
-   accepted otherwise.
+#. Judgement. The input powers are compared first. When
+   ``|P_t - P_r| > P_r/8`` the drive changed too much between the two
+   captures: the committed set is restored and the pair is repeated from step
+   3, with no rollback counted. Otherwise the trial is rolled back when
+   ``E_t * P_r * A > (1 + MARGIN/65536) * E_r * P_t * B`` and accepted
+   otherwise. ``A = B = 1`` when ``P_t >= P_r``. When ``P_t < P_r``,
+   ``A = p_r^(K-1)`` and ``B = p_t^(K-1)`` with ``K = DPD_ORDER``,
+   ``p_r = P_r * 2^-e``, ``p_t = P_t * 2^-e`` and ``e`` the binary exponent of
+   ``P_r`` (so ``1 <= p_r < 2``). Every step is binary32, the products are
+   formed from left to right and each power by repeated multiplication
+   (``p*p``, then ``(p*p)*p`` and so on).
+
+The error power of a set grows with drive at least as ``P`` (linear error)
+and at most as ``P^K`` (distortion of order ``K``). The rule takes the slowest
+growth when the trial saw more drive than the reference and the steepest when
+it saw less, so an accepted trial never has more than ``1 + MARGIN/65536``
+times the reference error power at equal drive, while the few percent of
+power that ordinary traffic varies between two captures is judged instead of
+repeated.
 
 An accepted trial becomes the committed set, ``h`` returns to 0, and its
 evaluation capture supplies the next Newton step. A rollback restores the
-committed set at a sample boundary, increments ``h`` and counts ``ROLLBACK``.
+committed set at a sample boundary and increments ``h``.
 With ``ADAPT_CONT`` clear, the engine stops after one iteration and stays
 idle until ``ADAPT_EN`` is cleared and set again. With ``STEP_ONLY`` set, an
 iteration ends after step 2: the candidate stays in the free bank, no
@@ -537,11 +693,17 @@ rejected evaluation capture fails the evaluation: the trial is rolled back
 and both reason codes are reported in ``ADP_STAT``. More than
 ``REJECT_LIMIT`` consecutive rejections set ``REJ_LIMIT``.
 
+Every restore of the committed set is counted once. A judged rollback and a
+failed evaluation count in ``ROLLBACK``, set ``STATUS.ROLLBACK`` and
+increment ``h``. A pair repeated for a drive change and a trial ended by a
+mode change (section 7.6) count in ``RESTORE`` and leave ``h`` as it is.
+
 7.6 Mode changes
 ----------------
 
 A carrier commit request, entering DPD bypass and clearing ``ADAPT_EN`` each
-abandon the iteration in progress and roll back an active trial. The engine
+abandon the iteration in progress and roll back an active trial, which counts
+in ``RESTORE``. The engine
 reports idle only after that. A capture or Newton step already running is
 completed first and its result discarded, so the engine can take up to the
 length of a capture plus a Newton step to report idle. A rejection or solve
@@ -585,7 +747,8 @@ Addr     Name          Access  Reset         Fields
                                              [2] PULSE_BANK, [3] PULSE_VALID,
                                              [4] COEF_ACTIVE bank, [5] COEF_COMMIT
                                              bank, [6] TRIAL, [9:8] HOST_LOADED,
-                                             [15:12] ENGINE state (0 idle)
+                                             [10] UPDATE_PEND, [15:12] ENGINE
+                                             state (0 idle)
 0x02C    FSC_CFG       RW      0x01000008    [7:0] WEIGHT_STEP (Q0.8),
                                              [31:16] SIGNAL_FLOOR
 0x030    FSC_THR       RW      0x7FFF0100    [15:0] THR_STEP, [31:16] THR_MAX
@@ -610,6 +773,8 @@ Addr     Name          Access  Reset         Fields
                                              signed Q8.8
 =======  ============  ======  ============  =========================================
 
+``STATE.UPDATE_PEND`` is set from the decision of a weight update until the
+frame start that applies it, or until a commit discards it.
 ``FRAME_LOG2`` and ``WINDOW`` are stored clamped to their ranges, so a read
 returns the value in use. Every other field reads back as written, and the
 floor of ``LAMBDA`` is applied where the value is used. ``CFR_EFF`` bit 20 is set when the context of the
@@ -643,10 +808,11 @@ Addr     Name           Counts
 0x09C    REJ_BYPASS     captures rejected for a bypassed sample
 0x0A0    REJ_CORR       captures rejected for a weak or edge correlation
 0x0A4    REJ_GAIN       captures rejected for a gain out of range
-0x0A8    ROLLBACK       trials rolled back
+0x0A8    ROLLBACK       trials rolled back by judgement or failed evaluation
 0x0AC    ACCEPT         trials accepted
 0x0B0    ITER           Newton iterations finished
 0x0B4    SOLVE_FAIL     solves that failed
+0x0B8    RESTORE        committed set restored without a judgement
 =======  =============  =================================================
 
 8.3 Carrier registers
@@ -711,8 +877,8 @@ STATUS write-one-to-clear and a hardware set       the bit stays set
 Counter clear and an increment                     the count is 1, overflow clear
 Counter increment at 0x7FFFFFFF                    count unchanged, overflow and CNT_OVF set
 Shadow write while COMMIT_PEND                     ``pslverr``, no change
-Shadow write completing at edge ``F-1`` of the     ``pslverr``, no change (COMMIT_PEND is
-applying frame start ``F``                         still set in that cycle)
+Shadow write judged in the cycle that ends at      ``pslverr``, no change (COMMIT_PEND is
+edge ``F-1`` of the applying frame start ``F``     still set in that cycle)
 CMD.COMMIT while COMMIT_PEND                       ``pslverr``, no change
 CFR_CFG or CTRL.CFR_EN write completing at edge    applied at the following frame start
 ``F-1`` or ``F`` of a frame start ``F``
@@ -768,8 +934,8 @@ loaded with the reset register values and selected, which stands for the
 frame start of slot 0.
 
 ``vl_fsc`` keeps two CFR contexts and a context tag. At every frame start it
-loads the context not in use with the threshold, window and ``CFR_EN`` of the
-registers, the pulse bank to be used from that frame on and that bank's
+loads the context not in use with the threshold in force (``THRESH + O``,
+section 5.5), window and ``CFR_EN`` of the registers, the pulse bank to be used from that frame on and that bank's
 validity, and flips the tag at edge ``F-1``. The top level's input register
 takes the tag with slot ``F`` at edge ``F``. Each pass evaluates a slot with the context its tag selects.
 Frames are at least 1,024 slots long, so a context is never reloaded while a
@@ -825,3 +991,19 @@ Inside ``vl_nwt`` the solver ``vl_nwt_solve`` reads the exact Gram matrix and
 gradient from the accumulation memories through ``solve_r_rd_*`` and
 ``solve_g_rd_*`` and returns each ``delta[p]`` on ``solve_step_wr_*``.
 
+11.6 Fair-share measurement and control
+---------------------------------------
+
+``vl_fsc`` takes the pass-2 output slot (``cpg2_y_*``) with its removed signal
+``cpg2_r_*``. Inside it, ``vl_fsc_meas`` forms the sums of section 5.4 and
+raises ``meas_done`` once the sums of a frame are final, no later than 256
+cycles after the last slot of that frame has left pass 2. It then holds
+``meas_acc_x`` and ``meas_acc_r`` (48 bits per carrier, carrier 0 in the
+lowest bits) and ``meas_log2`` (``FRAME_LOG2`` when the frame started) until
+the next ``meas_done``. ``vl_fsc_ctl`` evaluates section 5.5 from them in
+binary32 with one multiplier and one adder, and raises ``ctl_done`` within
+1,024 cycles of ``meas_done`` with the per-carrier flags ``ctl_live``,
+``ctl_silent``, ``ctl_over_share``, the summary flags ``ctl_over_budget``
+and ``ctl_margin``, and the ``SHARE`` values ``ctl_share``. ``vl_fsc`` decides
+whether the frame is used, steps and normalizes the weights, updates ``O``,
+and starts the synthesis.

@@ -21,6 +21,12 @@ KAISER_LENGTH = 255
 KAISER_BETA   = 6.0
 SINCOS_SIZE   = 1024
 DATA_WIDTH    = 16
+ROLLOFF       = 0.1
+SAMPLE_MHZ    = 480.0
+CLASS0_MSYM   = 4.8
+CIC_ORDER     = 3
+CIC_LOG2_MAX  = 7      # decimation 2^(7-k)
+GRID_POINTS   = 1 << 14
 
 
 # Halves round away from zero. numpy.round would take them to even.
@@ -44,6 +50,40 @@ def prototype_table():
 def sincos_table():
     angle = 2.0 * np.pi * np.arange(SINCOS_SIZE) / SINCOS_SIZE
     return round_half_away(ONE * np.cos(angle)), round_half_away(ONE * np.sin(angle))
+
+
+def raised_cosine(freq, rate):
+    low = (1.0 - ROLLOFF) * rate / 2.0
+    high = (1.0 + ROLLOFF) * rate / 2.0
+    magnitude = np.abs(freq)
+    shape = np.where(magnitude <= low, 1.0, 0.0)
+    edge = (magnitude > low) & (magnitude < high)
+    shape[edge] = 0.5 * (1.0 + np.cos(np.pi / (ROLLOFF * rate) * (magnitude[edge] - low)))
+    return shape
+
+
+# The share estimate divides CIC-filtered noise by CIC-filtered signal. Each
+# class's constant turns that ratio into the matched-filter EVM, taking the
+# noise spectrum from the stored prototype and the signal spectrum as a
+# raised cosine.
+def correction_table():
+    freq = (np.arange(GRID_POINTS) - GRID_POINTS // 2) / GRID_POINTS
+    taps = np.arange(-(TAP_COUNT - 1), TAP_COUNT)
+    phasors = np.exp(-2j * np.pi * np.outer(freq, taps))
+    table = []
+    for pulse_class, half in enumerate(prototype_table()):
+        pulse = np.concatenate([half[:0:-1], half]).astype(np.float64)
+        noise = np.abs(phasors @ pulse) ** 2
+        rate = CLASS0_MSYM * (1 << pulse_class) / SAMPLE_MHZ
+        signal = raised_cosine(freq, rate)
+        factor = 1 << (CIC_LOG2_MAX - pulse_class)
+        with np.errstate(invalid="ignore", divide="ignore"):
+            ratio = np.sin(np.pi * freq * factor) / (factor * np.sin(np.pi * freq))
+        cic = np.where(freq == 0.0, 1.0, ratio) ** (2 * CIC_ORDER)
+        matched = (noise * signal).sum() / signal.sum()
+        filtered = (noise * cic).sum() / (signal * cic).sum()
+        table.append(np.float32(matched / filtered))
+    return table
 
 
 # ---------------------------------------------------------------------------
@@ -128,6 +168,30 @@ def sincos_rom():
     return "\n".join(lines) + "\n"
 
 
+def correction_rom():
+    lines = banner("vl_fsc_corr_rom.v", "share correction per pulse class, binary32")
+    lines += [
+        "module vl_fsc_corr_rom (",
+        "    input  wire [ 1:0] rom_class,",
+        "    output reg  [31:0] rom_data",
+        ");",
+        "",
+        "  always @(*) begin",
+        "    case (rom_class)",
+    ]
+    for pulse_class, value in enumerate(correction_table()):
+        bits = int(np.array(value, dtype=np.float32).view(np.uint32))
+        lines.append("      2'd%d:    rom_data = 32'h%08X;  // %.5f" % (pulse_class, bits, value))
+    lines += [
+        "      default: rom_data = 32'h00000000;",
+        "    endcase",
+        "  end",
+        "",
+        "endmodule",
+    ]
+    return "\n".join(lines) + "\n"
+
+
 # ---------------------------------------------------------------------------
 # Main
 # ---------------------------------------------------------------------------
@@ -145,6 +209,7 @@ def main():
     outputs = {
         COMMON / "vl_proto_rom.v": proto_rom(),
         COMMON / "vl_sincos_rom.v": sincos_rom(),
+        COMMON / "vl_fsc_corr_rom.v": correction_rom(),
     }
 
     stale = []

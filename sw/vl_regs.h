@@ -42,7 +42,7 @@
  * ----------------------------------------------------------------------------
  */
 #define VL_ADDR_CNT_BASE        0x080u
-#define VL_NUM_CNT              14u
+#define VL_NUM_CNT              15u
 #define VL_CNT_UNDERFLOW        0u
 #define VL_CNT_UNSERVED1        1u
 #define VL_CNT_UNSERVED2        2u
@@ -57,6 +57,7 @@
 #define VL_CNT_ACCEPT           11u
 #define VL_CNT_ITER             12u
 #define VL_CNT_SOLVE_FAIL       13u
+#define VL_CNT_RESTORE          14u
 
 #define VL_COUNT_MASK           0x7FFFFFFFu
 #define VL_COUNT_OVERFLOW       0x80000000u
@@ -171,6 +172,7 @@
 #define VL_STATE_COEF_COMMIT    5u
 #define VL_STATE_TRIAL          6u
 #define VL_STATE_HOST_LOADED    8u
+#define VL_STATE_UPDATE_PEND    10u
 #define VL_STATE_ENGINE         12u
 
 #define VL_HOST_LOADED_MASK     0x00000300u

@@ -52,6 +52,19 @@ localparam integer VL_SINCOS_AW   = 10;   // 1,024-entry sine and cosine table
 localparam integer VL_SINCOS_W    = 16;   // Q2.14
 
 // ---------------------------------------------------------------------------
+// Fair-share measurement and control
+// ---------------------------------------------------------------------------
+localparam integer VL_FSC_MIX_W    = 17;    // downmixed sample I or Q
+localparam integer VL_FSC_CIC_N    = 3;     // integrator and comb stages
+localparam integer VL_FSC_CIC_W    = 38;    // integrator width, modulo 2^38
+localparam integer VL_FSC_DEC_MAX  = 7;     // log2 of the class-0 decimation
+localparam integer VL_FSC_ACC_W    = 48;    // frame power sum
+localparam integer VL_FSC_SETTLE   = 640;   // frame slots left out of the sums
+localparam integer VL_FSC_DECIDE   = 2048;  // frame start to decision edge
+localparam integer VL_FSC_STEP_W   = 8;     // WEIGHT_STEP, Q0.8
+localparam integer VL_FSC_VALUE_W  = 25;    // weight times (256 + WEIGHT_STEP)
+
+// ---------------------------------------------------------------------------
 // Actuator
 // ---------------------------------------------------------------------------
 localparam integer VL_MAX_ORDER   = 9;

@@ -37,7 +37,7 @@ localparam [31:0] VL_ID_VALUE        = 32'h564C_4450;
 // Event counters
 // ---------------------------------------------------------------------------
 localparam [11:0] VL_ADDR_CNT_BASE   = 12'h080;
-localparam integer VL_NUM_CNT        = 14;
+localparam integer VL_NUM_CNT        = 15;
 localparam integer VL_CNT_UNDERFLOW  = 0;
 localparam integer VL_CNT_UNSERVED1  = 1;
 localparam integer VL_CNT_UNSERVED2  = 2;
@@ -52,6 +52,7 @@ localparam integer VL_CNT_ROLLBACK   = 10;
 localparam integer VL_CNT_ACCEPT     = 11;
 localparam integer VL_CNT_ITER       = 12;
 localparam integer VL_CNT_SOLVE_FAIL = 13;
+localparam integer VL_CNT_RESTORE    = 14;
 
 // ---------------------------------------------------------------------------
 // Per-carrier registers, base + 0x20 * carrier
@@ -129,6 +130,7 @@ localparam integer VL_STATE_COEF_ACTIVE = 4;
 localparam integer VL_STATE_COEF_COMMIT = 5;
 localparam integer VL_STATE_TRIAL       = 6;
 localparam integer VL_STATE_HOST_LOADED = 8;   // two bits, one per bank
+localparam integer VL_STATE_UPDATE_PEND = 10;
 localparam integer VL_STATE_ENGINE      = 12;  // four bits
 
 // ---------------------------------------------------------------------------
