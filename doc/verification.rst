@@ -541,7 +541,8 @@ counter clear during increments             ``underflow``
 counter clear meets an increment            ``cnt_collide``
 byte strobes, counter cleared               ``regs``
 irq raised and cleared                      ``regs``
-step at default drive and at low drive      ``adapt_step``
+step at default drive, at low drive and     ``adapt_step``
+on a near-singular Gram matrix
 trial accepted                              ``adapt_loop``
 consecutive rejections beyond REJECT_LIMIT  ``adapt_clip``
 clipped evaluation capture                  ``adapt_clip``

@@ -38,7 +38,7 @@ module vl_nwt_solve_chk #(
   localparam int CHK_BASE = CHK_WB - VL_FP_ADD_LAT - 2;
   localparam int CHK_ROOT = 2 + VL_FP_RSQRT_LAT;
   localparam int CHK_INDEX_LEN = (CHK_WB > CHK_ROOT) ? CHK_WB : CHK_ROOT;
-  localparam int CHK_FLAG_W = 5;
+  localparam int CHK_FLAG_W = 4;
   localparam int CHK_FL_FINAL = 3;
   localparam int CHK_ACC_GAP = CHK_WB - CHK_BASE + 1;
   localparam int CHK_CHAIN_GAP = CHK_WB + 1;

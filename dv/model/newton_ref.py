@@ -150,7 +150,7 @@ def solve_reference(r_re, r_im, g_re, g_im, lambda_register):
 # The same solve in binary32, as the specification describes it
 # -----------------------------------------------------------------------------
 def solve_binary32(r_re, r_im, g_re, g_im, lambda_register):
-    """LDL^H, substitution and one refinement step in binary32.
+    """LDL^H and substitution in binary32.
 
     Shows what a conforming engine reaches on a given system, so that a miss
     of the target can be told apart from a system the format cannot solve.
@@ -193,11 +193,6 @@ def solve_binary32(r_re, r_im, g_re, g_im, lambda_register):
         return work
 
     z = substitute(rhs)
-    exact = (scale.astype(np.float64)[:, None]
-             * (np.asarray(r_re, dtype=np.float64) + 1j * np.asarray(r_im, dtype=np.float64))
-             * scale.astype(np.float64)[None, :]) + float(lam) * np.eye(size)
-    residual = (rhs.astype(np.complex128) - exact @ z.astype(np.complex128)).astype(c64)
-    z = (z + substitute(residual)).astype(c64)
     return (scale * z).astype(c64)
 
 

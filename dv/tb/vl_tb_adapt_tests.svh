@@ -13,18 +13,23 @@
   // Four carriers at 9.6 Msym/s in a 55.6 MHz block, periodic stimulus. The
   // amplifier drive puts its 1 dB compression point at the 1e-4 peak of the
   // stimulus at ADAPT_RMS, whatever level the test then sends.
-  task adapt_setup(int slots, int cycles, real peak = 0.0, real latency = PLANT_LATENCY);
+  task adapt_setup(int slots, int cycles, real peak = 0.0, real latency = PLANT_LATENCY,
+                   bit narrow = 1'b0);
     real       mhz[4] = '{-22.5, -7.5, 7.5, 22.5};
+    int        carriers = narrow ? 1 : 4;
     vl_carrier carrier;
     shortint   stream_i[];
     shortint   stream_q[];
     real       nominal_peak;
     real       rms = ADAPT_RMS;
-    for (int c = 0; c < 4; c++) begin
-      carrier = new(mhz[c], 1, c % 2 == 1, 3277);
+    // One slow carrier at the centre makes neighbouring memory taps nearly
+    // equal, so the Gram matrix is close to singular.
+    for (int c = 0; c < carriers; c++) begin
+      if (narrow) carrier = new(0.0, 0, 1'b0, 3277);
+      else carrier = new(mhz[c], 1, c % 2 == 1, 3277);
       modulator.add(carrier);
-      trace.param($sformatf("carrier_%0d", c), $sformatf("%0.3f %0.3f", mhz[c],
-                                                          symbol_rate_mhz(1)));
+      trace.param($sformatf("carrier_%0d", c), $sformatf("%0.3f %0.3f", carrier.mhz,
+                                                          symbol_rate_mhz(carrier.pulse_class)));
     end
     carrier_block(modulator.carriers, block_centre, block_width);
 
@@ -624,7 +629,8 @@
   // ==========================================================================
   task test_adapt_step();
     bit low = $test$plusargs("LOW_DRIVE");
-    adapt_setup(ADAPT_SLOTS, 1200000, low ? LOW_DRIVE_PEAK : 0.0);
+    bit narrow = $test$plusargs("NARROW");
+    adapt_setup(ADAPT_SLOTS, 1200000, low ? LOW_DRIVE_PEAK : 0.0, PLANT_LATENCY, narrow);
     run_until(1000);
     adapt_enable(1'b0, 1'b1);
     wait_engine_left(ENGINE_IDLE, START_TIMEOUT, "adapt_step start");
@@ -649,7 +655,8 @@
       foreach (engine_entries[state]) entries -= engine_entries[state];
       if (entries != 0) tb_error("engine left idle after a step with ADAPT_CONT clear");
     end
-    cover_hit(low ? "step at low drive" : "step at default drive");
+    cover_hit(narrow ? "step on a near-singular Gram matrix" :
+              low ? "step at low drive" : "step at default drive");
     min_exact_outputs = 50000;
   endtask
 

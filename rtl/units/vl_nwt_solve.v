@@ -1,5 +1,5 @@
 // ============================================================================
-// vl_nwt_solve.v : equilibrated LDL^H solve with one refinement step
+// vl_nwt_solve.v : equilibrated and regularized LDL^H solve
 // ============================================================================
 module vl_nwt_solve #(
     parameter integer NUM_COLS = 28
@@ -61,7 +61,7 @@ module vl_nwt_solve #(
   localparam integer SOLVE_MAG_W = VL_FP_W - 1;
   localparam integer SOLVE_EXP_W = 8;
   localparam integer SOLVE_MANT_W = 23;
-  localparam integer SOLVE_FLAG_W = 5;
+  localparam integer SOLVE_FLAG_W = 4;
   localparam integer SOLVE_MAIN_LEN = SOLVE_WB_STAGE;
   localparam integer SOLVE_SIDE_LEN = SOLVE_ROOT_STAGE;
   localparam integer SOLVE_INDEX_LEN = (SOLVE_WB_STAGE > SOLVE_ROOT_STAGE) ? SOLVE_WB_STAGE :
@@ -84,7 +84,6 @@ module vl_nwt_solve #(
   localparam integer FL_LAMBDA = 1;
   localparam integer FL_SUB = 2;
   localparam integer FL_FINAL = 3;
-  localparam integer FL_RHS = 4;
 
   // ---------------------------------------------------------------------------
   // Overflow test
@@ -111,7 +110,6 @@ module vl_nwt_solve #(
   wire                   solve_sub_s0;
   wire                   solve_copy_s0;
   wire                   solve_lambda_s0;
-  wire                   solve_rhs_s0;
   wire                   solve_fetch_s0;
   wire                   solve_final_s0;
 
@@ -121,7 +119,6 @@ module vl_nwt_solve #(
   wire                   solve_x_acc;
   wire                   solve_x_rhs;
   wire                   solve_x_sol;
-  wire                   solve_x_aux;
   wire                   solve_y_sol;
   wire                   solve_y_aux;
   wire                   solve_y_scale;
@@ -129,16 +126,13 @@ module vl_nwt_solve #(
   wire                   solve_y_pivot;
   wire                   solve_y_inverse;
   wire                   solve_y_one;
-  wire                   solve_y_lambda;
   wire                   solve_y_recip;
   wire                   solve_b_acc;
-  wire                   solve_b_sol;
   wire                   solve_w_scale;
   wire                   solve_w_mat;
   wire                   solve_w_rhs;
   wire                   solve_w_aux;
   wire                   solve_w_acc;
-  wire                   solve_w_final_aux;
   wire                   solve_side_root;
   wire                   solve_side_pivot;
   wire                   solve_side_out;
@@ -164,7 +158,6 @@ module vl_nwt_solve #(
       .solve_sub_s0     (solve_sub_s0),
       .solve_copy_s0    (solve_copy_s0),
       .solve_lambda_s0  (solve_lambda_s0),
-      .solve_rhs_s0     (solve_rhs_s0),
       .solve_fetch_s0   (solve_fetch_s0),
       .solve_final_s0   (solve_final_s0),
       .solve_x_mat      (solve_x_mat),
@@ -173,7 +166,6 @@ module vl_nwt_solve #(
       .solve_x_acc      (solve_x_acc),
       .solve_x_rhs      (solve_x_rhs),
       .solve_x_sol      (solve_x_sol),
-      .solve_x_aux      (solve_x_aux),
       .solve_y_sol      (solve_y_sol),
       .solve_y_aux      (solve_y_aux),
       .solve_y_scale    (solve_y_scale),
@@ -181,16 +173,13 @@ module vl_nwt_solve #(
       .solve_y_pivot    (solve_y_pivot),
       .solve_y_inverse  (solve_y_inverse),
       .solve_y_one      (solve_y_one),
-      .solve_y_lambda   (solve_y_lambda),
       .solve_y_recip    (solve_y_recip),
       .solve_b_acc      (solve_b_acc),
-      .solve_b_sol      (solve_b_sol),
       .solve_w_scale    (solve_w_scale),
       .solve_w_mat      (solve_w_mat),
       .solve_w_rhs      (solve_w_rhs),
       .solve_w_aux      (solve_w_aux),
       .solve_w_acc      (solve_w_acc),
-      .solve_w_final_aux(solve_w_final_aux),
       .solve_side_root  (solve_side_root),
       .solve_side_pivot (solve_side_pivot),
       .solve_side_out   (solve_side_out)
@@ -235,7 +224,7 @@ module vl_nwt_solve #(
   assign solve_side_s0 = solve_valid_s0 & (solve_side_root | solve_side_pivot | solve_side_out);
   assign solve_main_s0 = solve_valid_s0 & !solve_side_s0;
   assign solve_flags_s0 = {
-    solve_rhs_s0, solve_final_s0, solve_sub_s0, solve_lambda_s0, solve_copy_s0
+    solve_final_s0, solve_sub_s0, solve_lambda_s0, solve_copy_s0
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -272,8 +261,6 @@ module vl_nwt_solve #(
       solve_index_line[(SOLVE_ROOT_STAGE-1)*SOLVE_IDX_W+:SOLVE_IDX_W];
   wire [SOLVE_AW-1:0] solve_addr_s30 = solve_addr_line[(SOLVE_WB_STAGE-1)*SOLVE_AW+:SOLVE_AW];
   wire [SOLVE_FLAG_W-1:0] solve_flags_s1 = solve_flag_line[0+:SOLVE_FLAG_W];
-  wire [SOLVE_FLAG_W-1:0] solve_flags_s22 =
-      solve_flag_line[(SOLVE_BASE_STAGE-1)*SOLVE_FLAG_W+:SOLVE_FLAG_W];
   wire [SOLVE_FLAG_W-1:0] solve_flags_s23 =
       solve_flag_line[SOLVE_BASE_STAGE*SOLVE_FLAG_W+:SOLVE_FLAG_W];
   wire [SOLVE_FLAG_W-1:0] solve_flags_s30 =
@@ -303,8 +290,8 @@ module vl_nwt_solve #(
   wire solve_wr_mat = solve_main_s30 & solve_w_mat;
   wire solve_wr_acc = solve_main_s30 & solve_w_acc;
   wire solve_wr_rhs = solve_main_s30 & solve_w_rhs;
-  wire solve_wr_sol = solve_main_s30 & solve_final_s30 & !solve_w_final_aux;
-  wire solve_wr_aux = solve_main_s30 & (solve_w_aux | (solve_final_s30 & solve_w_final_aux));
+  wire solve_wr_sol = solve_main_s30 & solve_final_s30;
+  wire solve_wr_aux = solve_main_s30 & solve_w_aux;
 
   // ---------------------------------------------------------------------------
   // Matrix RAM, S then the factor U = L^H, packed upper triangle
@@ -327,8 +314,8 @@ module vl_nwt_solve #(
   // ---------------------------------------------------------------------------
   // Vector RAMs
   // ---------------------------------------------------------------------------
-  // The sol RAM holds w and then z of the first solve. The aux RAM holds the
-  // column products y while factoring, then w and c of the refinement solve.
+  // The sol RAM holds w and then z. The aux RAM holds the column products y
+  // while factoring.
   wire [SOLVE_CPX_W-1:0] solve_acc_rdata;
   wire [SOLVE_CPX_W-1:0] solve_rhs_rdata;
   wire [SOLVE_CPX_W-1:0] solve_sol_rdata;
@@ -367,8 +354,8 @@ module vl_nwt_solve #(
       .wr_en  (solve_wr_rhs),
       .wr_addr(solve_index_s30),
       .wr_data(solve_result_s30),
-      .rd_en  ((solve_main_s0 & solve_x_rhs) | (solve_main_s22 & solve_flags_s22[FL_RHS])),
-      .rd_addr(solve_x_rhs ? solve_vector_s0 : solve_index_s22),
+      .rd_en  (solve_main_s0 & solve_x_rhs),
+      .rd_addr(solve_vector_s0),
       .rd_data(solve_rhs_rdata)
   );
 
@@ -381,8 +368,8 @@ module vl_nwt_solve #(
       .wr_en  (solve_wr_sol),
       .wr_addr(solve_index_s30),
       .wr_data(solve_result_s30),
-      .rd_en  ((solve_main_s0 & (solve_x_sol | solve_y_sol)) | (solve_main_s22 & solve_b_sol)),
-      .rd_addr(solve_b_sol ? solve_index_s22 : solve_vector_s0),
+      .rd_en  (solve_main_s0 & (solve_x_sol | solve_y_sol)),
+      .rd_addr(solve_vector_s0),
       .rd_data(solve_sol_rdata)
   );
 
@@ -395,7 +382,7 @@ module vl_nwt_solve #(
       .wr_en  (solve_wr_aux),
       .wr_addr(solve_index_s30),
       .wr_data(solve_result_s30),
-      .rd_en  (solve_main_s0 & (solve_x_aux | solve_y_aux)),
+      .rd_en  (solve_main_s0 & solve_y_aux),
       .rd_addr(solve_vector_s0),
       .rd_data(solve_aux_rdata)
   );
@@ -450,7 +437,6 @@ module vl_nwt_solve #(
     if (solve_x_acc) solve_x_s1 = solve_acc_rdata;
     if (solve_x_rhs) solve_x_s1 = solve_rhs_rdata;
     if (solve_x_sol) solve_x_s1 = solve_sol_rdata;
-    if (solve_x_aux) solve_x_s1 = solve_aux_rdata;
   end
 
   always @* begin
@@ -460,12 +446,11 @@ module vl_nwt_solve #(
     if (solve_y_scale) solve_y_s1 = {SOLVE_FP_ZERO, solve_scale_rdata_s1};
     if (solve_y_pivot) solve_y_s1 = {SOLVE_FP_ZERO, solve_pivot_rdata_s1[0+:VL_FP_W]};
     if (solve_y_inverse) solve_y_s1 = {SOLVE_FP_ZERO, solve_pivot_rdata_s1[VL_FP_W+:VL_FP_W]};
-    if (solve_y_lambda) solve_y_s1 = {SOLVE_FP_ZERO, solve_lambda_hold};
     if (solve_y_recip) solve_y_s1 = {SOLVE_FP_ZERO, solve_recip_hold};
     if (solve_y_one || solve_flags_s1[FL_COPY]) solve_y_s1 = {SOLVE_FP_ZERO, SOLVE_FP_ONE};
   end
 
-  // Row scale D[p] of S, or D[k] of a residual pass
+  // Row scale D[p] of S
   always @(posedge clk) begin
     if (solve_fetch_s1) begin
       solve_row_scale <= solve_scale_rdata_s1;
@@ -480,8 +465,6 @@ module vl_nwt_solve #(
   always @* begin
     solve_base_s23 = {SOLVE_CPX_W{1'b0}};
     if (solve_b_acc) solve_base_s23 = solve_acc_rdata;
-    if (solve_b_sol) solve_base_s23 = solve_sol_rdata;
-    if (solve_flags_s23[FL_RHS]) solve_base_s23 = solve_rhs_rdata;
     if (solve_flags_s23[FL_LAMBDA]) solve_base_s23 = {SOLVE_FP_ZERO, solve_lambda_hold};
     if (solve_flags_s23[FL_COPY]) solve_base_s23 = {SOLVE_CPX_W{1'b0}};
   end

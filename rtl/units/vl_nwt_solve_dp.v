@@ -120,8 +120,6 @@ module vl_nwt_solve_dp (
   // ---------------------------------------------------------------------------
   // Real scale of X, D[i] D[k] or one
   // ---------------------------------------------------------------------------
-  // The residual forms every entry of S again as (D[i] D[k]) R[i][k], rounded
-  // as the factored copy was. Folding D into z instead loses accuracy.
   wire [VL_FP_W-1:0] dp_scale_s7;
   reg  [VL_FP_W-1:0] dp_x_re_s8;
   reg  [VL_FP_W-1:0] dp_x_im_s8;

@@ -26,7 +26,6 @@ module vl_nwt_solve_seq #(
     output reg               solve_sub_s0,
     output reg               solve_copy_s0,
     output reg               solve_lambda_s0,
-    output reg               solve_rhs_s0,
     output reg               solve_final_s0,
     output reg               solve_fetch_s0,
 
@@ -37,7 +36,6 @@ module vl_nwt_solve_seq #(
     output wire solve_x_acc,
     output wire solve_x_rhs,
     output wire solve_x_sol,
-    output wire solve_x_aux,
     output wire solve_x_scale,
 
     // Y operand source
@@ -47,12 +45,10 @@ module vl_nwt_solve_seq #(
     output wire solve_y_pivot,
     output wire solve_y_inverse,
     output wire solve_y_one,
-    output wire solve_y_lambda,
     output wire solve_y_recip,
 
     // base source
     output wire solve_b_acc,
-    output wire solve_b_sol,
 
     // destination
     output wire solve_w_scale,
@@ -60,7 +56,6 @@ module vl_nwt_solve_seq #(
     output wire solve_w_rhs,
     output wire solve_w_aux,
     output wire solve_w_acc,
-    output wire solve_w_final_aux,
 
     // side paths
     output wire solve_side_root,
@@ -122,11 +117,8 @@ module vl_nwt_solve_seq #(
   localparam [SQ_PH_W-1:0] PH_FORWARD = 5'd10;  // L w = acc
   localparam [SQ_PH_W-1:0] PH_DIAG = 5'd11;  // v = w / Dg
   localparam [SQ_PH_W-1:0] PH_BACK = 5'd12;  // L^H z = v
-  localparam [SQ_PH_W-1:0] PH_RESID = 5'd13;  // acc = h - D R D z
-  localparam [SQ_PH_W-1:0] PH_RES_LAMBDA = 5'd14;  // acc = acc - lambda z
-  localparam [SQ_PH_W-1:0] PH_SUM = 5'd15;  // acc = z + c
-  localparam [SQ_PH_W-1:0] PH_STEP = 5'd16;  // acc = D acc
-  localparam [SQ_PH_W-1:0] PH_OUTPUT = 5'd17;
+  localparam [SQ_PH_W-1:0] PH_STEP = 5'd13;  // acc = D acc
+  localparam [SQ_PH_W-1:0] PH_OUTPUT = 5'd14;
 
   localparam integer SQ_ST_W = 3;
   localparam [SQ_ST_W-1:0] ST_IDLE = 3'd0;
@@ -140,7 +132,6 @@ module vl_nwt_solve_seq #(
   // ---------------------------------------------------------------------------
   reg  [    SQ_PH_W-1:0] sq_phase;
   reg  [    SQ_ST_W-1:0] sq_state;
-  reg                    sq_refine;
   reg  [   SQ_IDX_W-1:0] sq_row;
   reg  [   SQ_IDX_W-1:0] sq_pass;
   reg  [      SQ_AW-1:0] sq_row_base;
@@ -154,7 +145,6 @@ module vl_nwt_solve_seq #(
   reg  [      SQ_AW-1:0] sq_addr;
   reg  [SQ_STRIDE_W-1:0] sq_stride;
   reg                    sq_shrink;
-  reg                    sq_switch;
   reg                    sq_first;
   reg  [   SQ_GAP_W-1:0] sq_gap;
   reg  [   SQ_GAP_W-1:0] sq_cycles;
@@ -175,40 +165,35 @@ module vl_nwt_solve_seq #(
   wire                   sq_in_forward = (sq_phase == PH_FORWARD);
   wire                   sq_in_diag = (sq_phase == PH_DIAG);
   wire                   sq_in_back = (sq_phase == PH_BACK);
-  wire                   sq_in_resid = (sq_phase == PH_RESID);
-  wire                   sq_in_res_lambda = (sq_phase == PH_RES_LAMBDA);
-  wire                   sq_in_sum = (sq_phase == PH_SUM);
   wire                   sq_in_step = (sq_phase == PH_STEP);
   wire                   sq_in_subst = sq_in_forward | sq_in_back;
 
   assign solve_x_mat = sq_in_column | sq_in_update | sq_in_subst;
-  assign solve_x_int = sq_in_scan | sq_in_form | sq_in_grad | sq_in_resid;
+  assign solve_x_int = sq_in_scan | sq_in_form | sq_in_grad;
   assign solve_x_grad = sq_in_grad;
   assign solve_x_acc = sq_in_row | sq_in_step;
   assign solve_x_rhs = sq_in_load;
-  assign solve_x_sol = (sq_in_diag & !sq_refine) | sq_in_res_lambda;
-  assign solve_x_aux = (sq_in_diag & sq_refine) | sq_in_sum;
-  assign solve_x_scale = sq_in_form | sq_in_resid;
+  assign solve_x_sol = sq_in_diag;
+  assign solve_x_scale = sq_in_form;
 
-  assign solve_y_sol = (sq_in_subst & !sq_refine) | sq_in_resid;
-  assign solve_y_aux = (sq_in_subst & sq_refine) | sq_in_update;
+  assign solve_y_sol = sq_in_subst;
+  assign solve_y_aux = sq_in_update;
   assign solve_y_scale = sq_in_grad | sq_in_step;
   assign solve_y_pivot = sq_in_column;
   assign solve_y_inverse = sq_in_diag;
-  assign solve_y_one = sq_in_scan | sq_in_form | sq_in_load | sq_in_sum;
-  assign solve_y_lambda = sq_in_res_lambda;
+  assign solve_y_one = sq_in_scan | sq_in_form | sq_in_load;
+
   assign solve_y_recip = sq_in_row;
 
-  assign solve_b_acc = sq_in_update | sq_in_subst | sq_in_resid | sq_in_res_lambda;
-  assign solve_b_sol = sq_in_sum;
+  assign solve_b_acc = sq_in_update | sq_in_subst;
+
 
   assign solve_w_scale = sq_in_scan;
   assign solve_w_mat = sq_in_form | sq_in_row;
   assign solve_w_rhs = sq_in_grad;
   assign solve_w_aux = sq_in_column;
-  assign solve_w_acc = sq_in_update | sq_in_load | sq_in_subst | sq_in_diag | sq_in_resid |
-      sq_in_res_lambda | sq_in_sum | sq_in_step;
-  assign solve_w_final_aux = sq_refine;
+  assign solve_w_acc = sq_in_update | sq_in_load | sq_in_subst | sq_in_diag | sq_in_step;
+
 
   assign solve_side_root = (sq_phase == PH_ROOT);
   assign solve_side_pivot = (sq_phase == PH_PIVOT);
@@ -223,7 +208,6 @@ module vl_nwt_solve_seq #(
   reg [      SQ_AW-1:0] sq_set_addr;
   reg [SQ_STRIDE_W-1:0] sq_set_stride;
   reg                   sq_set_shrink;
-  reg                   sq_set_switch;
   reg [   SQ_GAP_W-1:0] sq_set_gap;
 
   always @* begin
@@ -233,7 +217,6 @@ module vl_nwt_solve_seq #(
     sq_set_addr   = SQ_ZERO_ADDR;
     sq_set_stride = SQ_STEP_ONE;
     sq_set_shrink = 1'b0;
-    sq_set_switch = 1'b0;
     sq_set_gap    = SQ_GAP_NONE;
     case (sq_phase)
       PH_SCAN: begin
@@ -277,13 +260,6 @@ module vl_nwt_solve_seq #(
         sq_set_shrink = 1'b1;
         sq_set_gap    = SQ_GAP_CHAIN;
       end
-      PH_RESID: begin
-        sq_set_addr   = sq_pass_addr;
-        sq_set_stride = (sq_pass == SQ_ZERO_IDX) ? SQ_STEP_ONE : SQ_STEP_COLUMN;
-        sq_set_shrink = 1'b1;
-        sq_set_switch = 1'b1;
-        sq_set_gap    = SQ_GAP_ACC;
-      end
       default: ;
     endcase
   end
@@ -299,8 +275,7 @@ module vl_nwt_solve_seq #(
   reg                    sq_phase_more;
 
   assign sq_elem_next = sq_down ? sq_elem - SQ_ONE_IDX : sq_elem + SQ_ONE_IDX;
-  assign sq_stride_next = (sq_switch && (sq_elem_next >= sq_pass)) ? SQ_STEP_ONE :
-                          sq_shrink ? sq_stride - SQ_STEP_ONE : sq_stride;
+  assign sq_stride_next = sq_shrink ? sq_stride - SQ_STEP_ONE : sq_stride;
   assign sq_elem_end = (sq_elem == sq_elem_last);
   assign sq_gap_ok = ({1'b0, sq_cycles} + SQ_GAP_LEAD >= {1'b0, sq_gap});
   assign sq_pass_end = sq_gap_ok && (((sq_state == ST_RUN) && sq_elem_end) || (sq_state == ST_PAD));
@@ -311,7 +286,6 @@ module vl_nwt_solve_seq #(
       PH_UPDATE:  sq_phase_more = (sq_pass != sq_row);
       PH_FORWARD: sq_phase_more = (sq_pass != SQ_LAST_FWD);
       PH_BACK:    sq_phase_more = (sq_pass != SQ_ONE_IDX);
-      PH_RESID:   sq_phase_more = (sq_pass != SQ_LAST);
       default:    sq_phase_more = 1'b0;
     endcase
   end
@@ -319,11 +293,11 @@ module vl_nwt_solve_seq #(
   // ---------------------------------------------------------------------------
   // Element issue
   // ---------------------------------------------------------------------------
-  wire sq_scalar_pass = sq_in_update | sq_in_subst | sq_in_resid;
+  wire sq_scalar_pass = sq_in_update | sq_in_subst;
   wire sq_pass_zero = (sq_pass == SQ_ZERO_IDX);
 
-  // Row scale D[k] of a residual pass, or D[p] of a row of S, is read in
-  // the bubble that pass setup leaves ahead of the first element.
+  // Row scale D[p] of a row of S is read in the bubble that pass setup
+  // leaves ahead of the first element.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       solve_valid_s0  <= 1'b0;
@@ -334,23 +308,21 @@ module vl_nwt_solve_seq #(
       solve_sub_s0    <= 1'b0;
       solve_copy_s0   <= 1'b0;
       solve_lambda_s0 <= 1'b0;
-      solve_rhs_s0    <= 1'b0;
       solve_final_s0  <= 1'b0;
       solve_fetch_s0  <= 1'b0;
     end else begin
       solve_valid_s0 <= (sq_state == ST_RUN);
-      solve_fetch_s0 <= (sq_state == ST_SETUP) & (sq_in_form | sq_in_resid);
+      solve_fetch_s0 <= (sq_state == ST_SETUP) & sq_in_form;
       solve_index_s0 <= (sq_state == ST_SETUP) ? sq_pass : sq_elem;
       solve_vector_s0 <= !sq_scalar_pass ? sq_elem :
                          !sq_in_update ? sq_pass :
                          sq_pass_zero ? SQ_ZERO_IDX : sq_pass - SQ_ONE_IDX;
       solve_addr_s0 <= sq_addr;
-      solve_conj_s0 <= sq_in_column | sq_in_forward | (sq_in_resid && (sq_elem > sq_pass));
-      solve_sub_s0 <= (sq_in_update & !sq_pass_zero) | sq_in_subst | sq_in_resid | sq_in_res_lambda;
+      solve_conj_s0 <= sq_in_column | sq_in_forward;
+      solve_sub_s0 <= (sq_in_update & !sq_pass_zero) | sq_in_subst;
       solve_copy_s0 <= sq_in_update & sq_pass_zero;
       solve_lambda_s0 <= sq_in_form & sq_first;
-      solve_rhs_s0 <= sq_in_resid & sq_pass_zero;
-      solve_final_s0  <= ((sq_in_load | sq_in_subst | sq_in_res_lambda) & sq_first) |
+      solve_final_s0  <= ((sq_in_load | sq_in_subst) & sq_first) |
           (sq_in_diag & sq_elem_end);
     end
   end
@@ -362,7 +334,6 @@ module vl_nwt_solve_seq #(
     if (!rst_n) begin
       sq_phase     <= PH_IDLE;
       sq_state     <= ST_IDLE;
-      sq_refine    <= 1'b0;
       sq_row       <= {SQ_IDX_W{1'b0}};
       sq_pass      <= {SQ_IDX_W{1'b0}};
       sq_row_base  <= {SQ_AW{1'b0}};
@@ -375,7 +346,6 @@ module vl_nwt_solve_seq #(
       sq_addr      <= {SQ_AW{1'b0}};
       sq_stride    <= {SQ_STRIDE_W{1'b0}};
       sq_shrink    <= 1'b0;
-      sq_switch    <= 1'b0;
       sq_first     <= 1'b0;
       sq_gap       <= {SQ_GAP_W{1'b0}};
       sq_cycles    <= {SQ_GAP_W{1'b0}};
@@ -386,9 +356,8 @@ module vl_nwt_solve_seq #(
       case (sq_state)
         ST_IDLE: begin
           if (solve_start) begin
-            sq_phase  <= PH_SCAN;
-            sq_refine <= 1'b0;
-            sq_row    <= {SQ_IDX_W{1'b0}};
+            sq_phase <= PH_SCAN;
+            sq_row   <= {SQ_IDX_W{1'b0}};
             sq_state  <= ST_SETUP;
           end
         end
@@ -400,7 +369,6 @@ module vl_nwt_solve_seq #(
           sq_addr      <= sq_set_addr;
           sq_stride    <= sq_set_stride;
           sq_shrink    <= sq_set_shrink;
-          sq_switch    <= sq_set_switch;
           sq_gap       <= sq_set_gap;
           sq_first     <= 1'b1;
           sq_cycles    <= {SQ_GAP_W{1'b0}};
@@ -442,9 +410,6 @@ module vl_nwt_solve_seq #(
                 sq_pass_base <= sq_pass_base - (SQ_COLS_ADDR - sq_pass_addr + SQ_TWO_ADDR);
                 sq_pass      <= sq_pass - SQ_ONE_IDX;
               end
-              PH_RESID: begin
-                sq_pass <= sq_pass + SQ_ONE_IDX;
-              end
               default: ;
             endcase
           end
@@ -485,7 +450,7 @@ module vl_nwt_solve_seq #(
                     sq_row_base <= sq_row_base + (SQ_COLS_ADDR - sq_row_addr);
                   end
                 end
-                PH_LOAD, PH_RES_LAMBDA: begin
+                PH_LOAD: begin
                   sq_phase     <= PH_FORWARD;
                   sq_pass_base <= {SQ_AW{1'b0}};
                 end
@@ -495,12 +460,7 @@ module vl_nwt_solve_seq #(
                   sq_pass      <= SQ_LAST;
                   sq_pass_base <= SQ_BACK_BASE;
                 end
-                PH_BACK: begin
-                  sq_phase  <= sq_refine ? PH_SUM : PH_RESID;
-                  sq_refine <= 1'b1;
-                end
-                PH_RESID:   sq_phase <= PH_RES_LAMBDA;
-                PH_SUM:     sq_phase <= PH_STEP;
+                PH_BACK:    sq_phase <= PH_STEP;
                 PH_STEP:    sq_phase <= PH_OUTPUT;
                 default:    sq_phase <= PH_IDLE;
               endcase
