@@ -6,7 +6,9 @@
 
 A test passes when the simulation prints "TEST <name> PASS", exits 0, and the
 model check accepts its trace. The simulator command is a template with the
-fields {flist}, {top}, {seed}, {defines} and {plusargs}.
+fields {flist}, {top}, {seed}, {defines} and {plusargs}. A failing test named
+in the known-failure list is reported with its listed reason and is not
+counted as a failure.
 """
 
 import argparse
@@ -55,6 +57,21 @@ class Test:
         if not self.parameters:
             return "default"
         return "_".join(f"{key.lower()}{value}" for key, value in sorted(self.parameters.items()))
+
+
+def read_known(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    for number, line in enumerate(open(path), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split(None, 1)
+        if len(fields) < 2:
+            sys.exit(f"{path}:{number}: expected a test name and a reason")
+        known[fields[0]] = fields[1]
+    return known
 
 
 def read_list(path):
@@ -249,12 +266,15 @@ def main():
     parser.add_argument("--verilator-options", default="",
                         help="extra Verilator build options, such as coverage")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per step")
+    parser.add_argument("--known", default=os.path.join("dv", "cases", "known_failures.txt"),
+                        help="tests that fail for a listed reason")
     arguments = parser.parse_args()
     if not arguments.verilator and not arguments.sim:
         parser.error("give --sim TEMPLATE or --verilator")
 
     os.chdir(ROOT)
     tests = read_list(arguments.list)
+    known = read_known(arguments.known)
     if arguments.only:
         unknown = sorted(set(arguments.only) - {test.name for test in tests})
         if unknown:
@@ -278,7 +298,7 @@ def main():
                     print(f"BUILD-ERROR Verilator build {key}, see "
                           f"{os.path.join(arguments.out, 'build_' + key, 'build.log')}")
 
-    passed = failed = 0
+    passed = failed = listed = 0
     with concurrent.futures.ThreadPoolExecutor(max(1, arguments.jobs)) as pool:
         futures = [pool.submit(run_one, test, arguments, binaries.get(test.build_key))
                    for test in tests]
@@ -286,13 +306,19 @@ def main():
             test, ok, reason, seconds = future.result()
             if ok:
                 passed += 1
-                print(f"PASS {test.name} ({seconds:.0f} s)", flush=True)
+                note = " (listed as a known failure, now passes)" if test.name in known else ""
+                print(f"PASS {test.name} ({seconds:.0f} s){note}", flush=True)
+            elif test.name in known:
+                listed += 1
+                print(f"KNOWN-FAIL {test.name}: {reason} (listed: {known[test.name]})", flush=True)
             else:
                 failed += 1
                 print(f"FAIL {test.name}: {reason}", flush=True)
 
+    if listed:
+        print(f"{listed} known failures, listed in {arguments.known}")
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not tests else 0
+    return 1 if failed or not tests or passed + failed + listed == 0 else 0
 
 
 if __name__ == "__main__":
