@@ -427,7 +427,10 @@ Each used frame also updates ``SHARE`` of every carrier: the measured share
 ``N_c / SN`` and the estimated EVM ``sqrt(N_c / S_c)``, both Q0.16 truncated
 and saturated at 0xFFFF, and both zero for a carrier that is not live. They
 are computed with the reciprocal and reciprocal square root of section 7.4
-and are within 2 LSB of the exact values of the binary32 operands.
+and are within 2 LSB of the exact values of the binary32 operands. Both fields
+are zero for a live carrier whose ``N_c`` is zero. When ``S_c`` is zero and
+``N_c`` is not, which needs a ``SIGNAL_FLOOR`` of zero, the EVM field is
+0xFFFF.
 
 5.6 Update timing
 -----------------
@@ -1002,7 +1005,8 @@ cycles after the last slot of that frame has left pass 2. It then holds
 lowest bits) and ``meas_log2`` (``FRAME_LOG2`` when the frame started) until
 the next ``meas_done``. ``vl_fsc_ctl`` evaluates section 5.5 from them in
 binary32 with one multiplier and one adder, and raises ``ctl_done`` within
-1,024 cycles of ``meas_done`` with the per-carrier flags ``ctl_live``,
+1,024 cycles of ``meas_done`` (a ``meas_done`` that arrives first restarts
+the evaluation from the new sums) with the per-carrier flags ``ctl_live``,
 ``ctl_silent``, ``ctl_over_share``, the summary flags ``ctl_over_budget``
 and ``ctl_margin``, and the ``SHARE`` values ``ctl_share``. ``vl_fsc`` decides
 whether the frame is used, steps and normalizes the weights, updates ``O``,
