@@ -364,9 +364,10 @@ For each enabled carrier ``c`` and for each of the two signals ``s = x`` and
 #. Sum. ``A`` is the sum of ``p[m]`` over the outputs whose ``j`` is at least
    ``VL_FSC_SETTLE`` (640), exact (48 bits).
 
-The settle interval covers a pulse tail and the integrators' response, so
-``A`` holds only slots whose cancellation and filter history lie in the
-frame. The results are ``A_x[c]`` and ``A_r[c]``.
+The settle interval covers a pulse tail and three decimated outputs of the
+slowest class, so ``A`` holds only slots whose cancellation and filter
+history lie in the frame, and does not depend on the state the integrators
+and combs start from. The results are ``A_x[c]`` and ``A_r[c]``.
 
 The decimating filter weights the band centre more than a matched filter
 does. The clipping noise sits nearer the centre of a carrier than its signal,
@@ -1002,8 +1003,10 @@ gradient from the accumulation memories through ``solve_r_rd_*`` and
 raises ``meas_done`` once the sums of a frame are final, no later than 256
 cycles after the last slot of that frame has left pass 2. It then holds
 ``meas_acc_x`` and ``meas_acc_r`` (48 bits per carrier, carrier 0 in the
-lowest bits) and ``meas_log2`` (``FRAME_LOG2`` when the frame started) until
-the next ``meas_done``. ``vl_fsc_ctl`` evaluates section 5.5 from them in
+lowest bits), ``meas_enable`` and ``meas_class`` (the carriers in force for
+the frame) and ``meas_log2`` until the next ``meas_done``. ``meas_log2`` is
+``FRAME_LOG2`` in the cycle that ends with edge ``F-1``, or its reset value
+for the frame of slot 0. ``vl_fsc_ctl`` evaluates section 5.5 from them in
 binary32 with one multiplier and one adder, and raises ``ctl_done`` within
 1,024 cycles of ``meas_done`` (a ``meas_done`` that arrives first restarts
 the evaluation from the new sums) with the per-carrier flags ``ctl_live``,
