@@ -278,7 +278,7 @@ the shadow budgets of the carriers whose shadow ``ENABLE`` is set:
 * a carrier enabled both in force and in its shadow keeps its weight,
   ``v_c = w_c``, also when its frequency, class or budget changes,
 * a newly enabled carrier is seeded from its budget,
-  ``v_c = floor(B_c * 16384 / SB)``.
+  ``v_c = floor(B_c * 16384 / SB)``, or zero when ``SB`` is zero.
 
 The new weights take effect, and read back in ``WEIGHT``, at the frame start
 that applies the commit. A weight update of the controller (section 5.5) takes
@@ -401,7 +401,9 @@ carrier order), for each enabled carrier ``c`` of class ``k``:
 where ``fl`` converts an integer to binary32. The scale by ``2^(7-k)`` makes
 the sums of every class count per slot.
 
-A carrier is silent when ``S_c < fl(SIGNAL_FLOOR) * 2^(FRAME_LOG2 + 8)``,
+The controller runs while ``FSC_CFG.FSC_EN`` is set. While it is clear no frame
+is used, so the weights and ``O`` keep their values, and an update decided
+before still applies. A carrier is silent when ``S_c < fl(SIGNAL_FLOOR) * 2^(FRAME_LOG2 + 8)``,
 with ``FRAME_LOG2`` in force when the frame started. A silent carrier sets
 ``STATUS.SILENT`` and takes no part below. The other enabled carriers are
 live. When no carrier is live, nothing else happens. Otherwise, with
@@ -411,20 +413,25 @@ live. When no carrier is live, nothing else happens. Otherwise, with
   ``2 * N_c <= Q_c``,
 * a live carrier is over its share when ``N_c * SQ > SN * Q_c``.
 
-The threshold in force is ``T = THRESH + O``, with ``O`` an offset that reset
-clears. When a live carrier is over budget and
+The threshold in force is ``T = min(0xFFFF, THRESH + O)``, with ``O`` an
+offset that reset clears and a commit keeps. The raise test uses the
+``THRESH`` loaded at ``F'``, and ``FSC_CFG`` and ``FSC_THR`` as they stand at
+the decision edge. When a live carrier is over budget and
 ``THRESH + O + THR_STEP <= THR_MAX``, the update raises the threshold,
 ``O = O + THR_STEP``, sets ``STATUS.THR_RAISED`` and keeps the weights.
 Otherwise it steps the weights, and when ``O > 0`` and every live carrier has
 margin it also lowers the threshold, ``O = max(0, O - THR_STEP)``. A weight
-step forms ``v_c = max(256, w_c * (256 - WEIGHT_STEP))`` for a live carrier
-over its share, ``v_c = w_c * (256 + WEIGHT_STEP)`` for another live carrier,
-``v_c = 256 * w_c`` for a silent carrier and ``v_c = 0`` for a disabled one,
-and normalizes them (section 5.1). Either way the update ends in a synthesis
-with the registers in force (section 5.2). The floor of 256 keeps a weight
-from reaching zero, where a multiplicative step could no longer move it.
+step forms ``v_c = w_c * (256 - WEIGHT_STEP)`` for a live carrier over its
+share, ``v_c = w_c * (256 + WEIGHT_STEP)`` for another live carrier and
+``v_c = 256 * w_c`` for a silent carrier, each raised to at least 512, and
+``v_c = 0`` for a disabled carrier, and normalizes them (section 5.1). Either
+way the update ends in a synthesis with the registers in force (section
+5.2). The floor of 512 keeps every enabled weight at 1 LSB or more after
+normalization, because a weight at zero could no longer be moved by a
+multiplicative step.
 
-Each used frame also updates ``SHARE`` of every carrier: the measured share
+``SHARE``, ``STATUS.SILENT`` and ``STATUS.THR_RAISED`` change at the decision
+edge. Each used frame updates ``SHARE`` of every carrier: the measured share
 ``N_c / SN`` and the estimated EVM ``sqrt(N_c / S_c)``, both Q0.16 truncated
 and saturated at 0xFFFF, and both zero for a carrier that is not live. They
 are computed with the reciprocal and reciprocal square root of section 7.4
@@ -442,8 +449,11 @@ all of the following hold:
 
 * its context was active (``CFR_EN`` set and its pulse bank valid),
 * the context loaded at ``F'`` has the same threshold, window and enable,
-* from edge ``F-1`` to the decision edge no commit was requested or pending,
-  and no weight update was decided, being synthesized or waiting.
+* ``FSC_EN`` was set at the decision edge,
+* in no cycle after edge ``F-1`` up to the decision edge was a commit
+  requested or pending, or a weight update decided, being synthesized or
+  waiting. A commit or update that applies at edge ``F-1`` therefore leaves
+  frame ``F`` usable.
 
 A used frame with at least one live carrier decides an update. Its pulse is
 synthesized into the idle bank, and the new weights, pulse bank and offset
@@ -753,7 +763,7 @@ Addr     Name          Access  Reset         Fields
                                              bank, [6] TRIAL, [9:8] HOST_LOADED,
                                              [10] UPDATE_PEND, [15:12] ENGINE
                                              state (0 idle)
-0x02C    FSC_CFG       RW      0x01000008    [7:0] WEIGHT_STEP (Q0.8),
+0x02C    FSC_CFG       RW      0x01000108    [7:0] WEIGHT_STEP (Q0.8), [8] FSC_EN,
                                              [31:16] SIGNAL_FLOOR
 0x030    FSC_THR       RW      0x7FFF0100    [15:0] THR_STEP, [31:16] THR_MAX
 0x040    ADP_CFG       RW      0x0CCD4000    [15:0] MU (Q1.15), [31:16] MARGIN (Q0.16)
