@@ -16,19 +16,19 @@ module vl_act_chk #(
     input logic [                       15:0] act_y_q,
     input logic                               act_lim_clip,
     input logic                               act_bank_s18,
-    input logic                               act_bank_s28,
-    input logic                               act_bypass_s37,
+    input logic                               act_bank_s35,
+    input logic                               act_bypass_s43,
     input logic                               act_wr_land_valid,
     input logic                               act_wr_land_bank,
-    input logic [DPD_ORDER*DPD_MEMORY*32-1:0] act_coef_s29,
+    input logic [DPD_ORDER*DPD_MEMORY*32-1:0] act_coef_s36,
     input logic [DPD_ORDER*DPD_MEMORY*32-1:0] act_coef_bank0,
     input logic [DPD_ORDER*DPD_MEMORY*32-1:0] act_coef_bank1
 );
 
   `include "vl_defs.vh"
 
-  localparam int CHK_BANK_CARRY = 28 - 18;
-  localparam int CHK_BYPASS_CARRY = VL_ACT_LAT - 37;
+  localparam int CHK_BANK_CARRY = 35 - 18;
+  localparam int CHK_BYPASS_CARRY = VL_ACT_LAT - 43;
 
   // ---------------------------------------------------------------------------
   // Cycles since reset and slot history
@@ -53,7 +53,7 @@ module vl_act_chk #(
   always_ff @(posedge clk) begin
     chk_valid_hist  <= {chk_valid_hist[VL_ACT_LAT-2:0], u_valid};
     chk_bank_hist   <= {chk_bank_hist[CHK_BANK_CARRY-2:0], act_bank_s18};
-    chk_bypass_hist <= {chk_bypass_hist[CHK_BYPASS_CARRY-2:0], act_bypass_s37};
+    chk_bypass_hist <= {chk_bypass_hist[CHK_BYPASS_CARRY-2:0], act_bypass_s43};
     chk_u_hist[0]   <= {u_q, u_i};
     for (int slot = 1; slot < VL_ACT_LAT; slot++) begin
       chk_u_hist[slot] <= chk_u_hist[slot-1];
@@ -69,16 +69,16 @@ module vl_act_chk #(
   else $error("bank register did not take the sequencer bank");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (chk_cycles > CHK_BANK_CARRY) |-> (act_bank_s28 == chk_bank_hist[CHK_BANK_CARRY-1]))
+      (chk_cycles > CHK_BANK_CARRY) |-> (act_bank_s35 == chk_bank_hist[CHK_BANK_CARRY-1]))
   else $error("bank of a slot changed between its sample and its products");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (chk_cycles >= 1) |-> (act_coef_s29 == $past(
-      act_bank_s28 ? act_coef_bank1 : act_coef_bank0
+  assert property (@(posedge clk) disable iff (!rst_n) (chk_cycles >= 1) |-> (act_coef_s36 == $past(
+      act_bank_s35 ? act_coef_bank1 : act_coef_bank0
   )))
   else $error("products read coefficients from more than one bank");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      act_wr_land_valid |-> (act_wr_land_bank != act_bank_s28))
+      act_wr_land_valid |-> (act_wr_land_bank != act_bank_s35))
   else $error("coefficient write into the bank in use by the products");
 
   // ---------------------------------------------------------------------------

@@ -28,34 +28,26 @@ module vl_basis #(
   localparam [BASIS_PROD_W-1:0] BASIS_HALF = 1 << (BASIS_FRAC - 1);
   localparam [BASIS_TERM_PROD_W-1:0] BASIS_TERM_HALF = 1 << (BASIS_FRAC - 1);
   localparam [BASIS_PROD_W-1:0] BASIS_INV_GAIN = VL_CORDIC_INVG;
-  localparam [BASIS_MAG_W-1:0] BASIS_MAG_MAX = {BASIS_MAG_W{1'b1}};
+  localparam signed [BASIS_MAG_W:0] BASIS_FULL = {1'b0, {BASIS_MAG_W{1'b1}}};
   localparam [VL_SAMPLE_W-1:0] BASIS_SAMPLE_MAX = {1'b0, {(VL_SAMPLE_W - 1) {1'b1}}};
   localparam [VL_SAMPLE_W-1:0] BASIS_SAMPLE_MIN = {1'b1, {(VL_SAMPLE_W - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Stages, counted in cycles from the basis input
   // ---------------------------------------------------------------------------
-  // The power chain is one stage per order, so lower orders start late
-  // behind an input delay and every order leaves at VL_BASIS_LAT.
-  localparam integer BASIS_CORE_LAT = VL_CORDIC_LAT + DPD_ORDER + 2;
+  // Each power step is a product stage and a rounding stage, so lower orders
+  // start late behind an input delay and every order leaves at VL_BASIS_LAT.
+  // The term product, its rounding and the saturating select take the last
+  // three stages.
+  localparam integer BASIS_CORE_LAT = VL_CORDIC_LAT + 2 * DPD_ORDER + 1;
   localparam integer BASIS_PAD = VL_BASIS_LAT - BASIS_CORE_LAT;
-  localparam integer BASIS_PROD_STAGE = VL_BASIS_LAT - 1;
+  localparam integer BASIS_PROD_STAGE = VL_BASIS_LAT - 2;
+  localparam integer BASIS_SAT_PROD_STAGE = VL_BASIS_LAT - 3;
   localparam integer BASIS_LINE_LEN = VL_BASIS_LAT - 1;
 
   // ---------------------------------------------------------------------------
-  // Saturation of rounded products
+  // Saturation of rounded term products
   // ---------------------------------------------------------------------------
-  function [BASIS_MAG_W-1:0] basis_sat_mag;
-    input [BASIS_MAG_VALUE_W-1:0] value;
-    begin
-      if (value[BASIS_MAG_VALUE_W-1]) begin
-        basis_sat_mag = BASIS_MAG_MAX;
-      end else begin
-        basis_sat_mag = value[BASIS_MAG_W-1:0];
-      end
-    end
-  endfunction
-
   function [VL_SAMPLE_W-1:0] basis_sat_term;
     input [BASIS_TERM_VALUE_W-1:0] value;
     begin
@@ -76,6 +68,7 @@ module vl_basis #(
   wire [               BASIS_IQ_W-1:0] basis_u_in;
   wire [               BASIS_IQ_W-1:0] basis_u_cordic;
   wire [               BASIS_IQ_W-1:0] basis_u_prod;
+  wire [               BASIS_IQ_W-1:0] basis_u_sat_prod;
   wire [               BASIS_IQ_W-1:0] basis_u_out;
 
   assign basis_u_in = {basis_in_q, basis_in_i};
@@ -92,8 +85,9 @@ module vl_basis #(
     end
   endgenerate
 
-  assign basis_u_prod = basis_u_line[(BASIS_PROD_STAGE-2)*BASIS_IQ_W+:BASIS_IQ_W];
-  assign basis_u_out  = basis_u_line[(BASIS_LINE_LEN-1)*BASIS_IQ_W+:BASIS_IQ_W];
+  assign basis_u_prod     = basis_u_line[(BASIS_PROD_STAGE-2)*BASIS_IQ_W+:BASIS_IQ_W];
+  assign basis_u_sat_prod = basis_u_line[(BASIS_SAT_PROD_STAGE-2)*BASIS_IQ_W+:BASIS_IQ_W];
+  assign basis_u_out      = basis_u_line[(BASIS_LINE_LEN-1)*BASIS_IQ_W+:BASIS_IQ_W];
 
   // ---------------------------------------------------------------------------
   // Magnitude
@@ -116,7 +110,10 @@ module vl_basis #(
   // stays a 16-bit operand.
   assign {basis_mu_sign_unused, basis_mu_scaled, basis_mu_frac_unused} = basis_mu;
 
-  reg [BASIS_PROD_W-1:0] basis_mag_prod;
+  reg  [BASIS_PROD_W-1:0] basis_mag_prod;
+  wire [ BASIS_MAG_W-1:0] basis_mag_value;
+  wire                    basis_mag_high_unused;
+  wire [  BASIS_FRAC-1:0] basis_mag_frac_unused;
 
   always @(posedge clk) begin
     basis_mag_prod <= basis_mu_scaled * BASIS_INV_GAIN;
@@ -125,44 +122,97 @@ module vl_basis #(
   // ---------------------------------------------------------------------------
   // Power chain
   // ---------------------------------------------------------------------------
-  // Row r holds q_1..q_r and row r+1 adds q_(r+1) one cycle later. The
-  // rounding constant sits in the multiplier's partial product array, so a
-  // step is one multiply stage with a saturating select behind it.
+  // Row r holds q_1..q_r, each with a saturation flag, and the step register
+  // of row r+1 holds the product q_r * m. A product that rounds past 65535
+  // keeps only its low 16 bits and sets the flag. The flag is sticky, because
+  // a saturated step needs m > 32768 and then every later step saturates
+  // too, so the select to 65535 waits for the term stage and stays off the
+  // chain.
+  //
+  // mu >> 3 stays below 38,200 for any 16-bit sample, so m never reaches
+  // 65536 and q_1 needs no saturation.
+  assign {basis_mag_high_unused, basis_mag_value, basis_mag_frac_unused} =
+      basis_mag_prod + BASIS_HALF;
+
   genvar row;
   generate
     for (row = 1; row <= BASIS_POWERS; row = row + 1) begin : g_row
-      reg  [  row*BASIS_MAG_W-1:0] basis_pow;
-
-      wire [BASIS_MAG_VALUE_W-1:0] basis_value;
-      wire [       BASIS_FRAC-1:0] basis_frac_unused;
+      reg [row*BASIS_MAG_W-1:0] basis_pow;
+      reg [            row-1:0] basis_sat;
 
       if (row == 1) begin : g_first
-        assign {basis_value, basis_frac_unused} = basis_mag_prod + BASIS_HALF;
-
         always @(posedge clk) begin
-          basis_pow <= basis_sat_mag(basis_value);
+          basis_pow <= basis_mag_value;
+          basis_sat <= 1'b0;
         end
       end else begin : g_step
-        wire [BASIS_MAG_W-1:0] basis_q1;
-        wire [BASIS_MAG_W-1:0] basis_q_prev;
+        reg  [       BASIS_PROD_W-1:0] basis_step_prod;
+        reg  [(row-1)*BASIS_MAG_W-1:0] basis_step_pow;
+        reg  [                row-2:0] basis_step_sat;
+        wire [  BASIS_MAG_VALUE_W-1:0] basis_value;
+        wire [         BASIS_FRAC-1:0] basis_frac_unused;
+        wire [        BASIS_MAG_W-1:0] basis_q1;
+        wire [        BASIS_MAG_W-1:0] basis_q_prev;
 
         assign basis_q1 = g_row[row-1].basis_pow[BASIS_MAG_W-1:0];
         assign basis_q_prev = g_row[row-1].basis_pow[(row-1)*BASIS_MAG_W-1-:BASIS_MAG_W];
-        assign {basis_value, basis_frac_unused} = basis_q_prev * basis_q1 + BASIS_HALF;
 
         always @(posedge clk) begin
-          basis_pow <= {basis_sat_mag(basis_value), g_row[row-1].basis_pow};
+          basis_step_prod <= basis_q_prev * basis_q1;
+          basis_step_pow  <= g_row[row-1].basis_pow;
+          basis_step_sat  <= g_row[row-1].basis_sat;
+        end
+
+        assign {basis_value, basis_frac_unused} = basis_step_prod + BASIS_HALF;
+
+        always @(posedge clk) begin
+          basis_pow <= {basis_value[BASIS_MAG_W-1:0], basis_step_pow};
+          basis_sat <= {basis_step_sat[row-2] | basis_value[BASIS_MAG_VALUE_W-1], basis_step_sat};
         end
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Term of a saturated power
+  // ---------------------------------------------------------------------------
+  // sat16((65535 * u + 16384) >>> 15), formed once for every order
+  reg signed [ BASIS_TERM_PROD_W-1:0] basis_full_prod_i;
+  reg signed [ BASIS_TERM_PROD_W-1:0] basis_full_prod_q;
+  reg        [BASIS_TERM_VALUE_W-1:0] basis_full_value_i;
+  reg        [BASIS_TERM_VALUE_W-1:0] basis_full_value_q;
+  reg        [        BASIS_IQ_W-1:0] basis_full_term;
+  wire       [        BASIS_FRAC-1:0] basis_full_i_frac_unused;
+  wire       [        BASIS_FRAC-1:0] basis_full_q_frac_unused;
+  wire       [BASIS_TERM_VALUE_W-1:0] basis_full_sum_i;
+  wire       [BASIS_TERM_VALUE_W-1:0] basis_full_sum_q;
+
+  always @(posedge clk) begin
+    basis_full_prod_i <= BASIS_FULL * $signed(basis_u_sat_prod[VL_SAMPLE_W-1:0]);
+    basis_full_prod_q <= BASIS_FULL * $signed(basis_u_sat_prod[BASIS_IQ_W-1:VL_SAMPLE_W]);
+  end
+
+  assign {basis_full_sum_i, basis_full_i_frac_unused} = $unsigned(
+      basis_full_prod_i
+  ) + BASIS_TERM_HALF;
+  assign {basis_full_sum_q, basis_full_q_frac_unused} = $unsigned(
+      basis_full_prod_q
+  ) + BASIS_TERM_HALF;
+
+  always @(posedge clk) begin
+    basis_full_value_i <= basis_full_sum_i;
+    basis_full_value_q <= basis_full_sum_q;
+    basis_full_term    <= {basis_sat_term(basis_full_value_q), basis_sat_term(basis_full_value_i)};
+  end
+
+  // ---------------------------------------------------------------------------
   // Term products and output
   // ---------------------------------------------------------------------------
   wire [BASIS_POWERS*BASIS_MAG_W-1:0] basis_q_all;
+  wire [            BASIS_POWERS-1:0] basis_sat_all;
 
-  assign basis_q_all = g_row[BASIS_POWERS].basis_pow;
+  assign basis_q_all   = g_row[BASIS_POWERS].basis_pow;
+  assign basis_sat_all = g_row[BASIS_POWERS].basis_sat;
 
   always @(posedge clk) begin
     basis_out[BASIS_IQ_W-1:0] <= basis_u_out;
@@ -172,27 +222,42 @@ module vl_basis #(
   generate
     for (order = 2; order <= DPD_ORDER; order = order + 1) begin : g_term
       wire signed [         BASIS_MAG_W:0] basis_q;
-      reg signed  [ BASIS_TERM_PROD_W-1:0] basis_prod_i_s27;
-      reg signed  [ BASIS_TERM_PROD_W-1:0] basis_prod_q_s27;
-      wire        [BASIS_TERM_VALUE_W-1:0] basis_value_i;
-      wire        [BASIS_TERM_VALUE_W-1:0] basis_value_q;
+      reg signed  [ BASIS_TERM_PROD_W-1:0] basis_prod_i;
+      reg signed  [ BASIS_TERM_PROD_W-1:0] basis_prod_q;
+      reg                                  basis_prod_sat;
+      reg         [BASIS_TERM_VALUE_W-1:0] basis_value_i;
+      reg         [BASIS_TERM_VALUE_W-1:0] basis_value_q;
+      reg                                  basis_value_sat;
+      wire        [BASIS_TERM_VALUE_W-1:0] basis_sum_i;
+      wire        [BASIS_TERM_VALUE_W-1:0] basis_sum_q;
       wire        [        BASIS_FRAC-1:0] basis_i_frac_unused;
       wire        [        BASIS_FRAC-1:0] basis_q_frac_unused;
 
       assign basis_q = $signed({1'b0, basis_q_all[(order-2)*BASIS_MAG_W+:BASIS_MAG_W]});
 
       always @(posedge clk) begin
-        basis_prod_i_s27 <= basis_q * $signed(basis_u_prod[VL_SAMPLE_W-1:0]);
-        basis_prod_q_s27 <= basis_q * $signed(basis_u_prod[BASIS_IQ_W-1:VL_SAMPLE_W]);
+        basis_prod_i   <= basis_q * $signed(basis_u_prod[VL_SAMPLE_W-1:0]);
+        basis_prod_q   <= basis_q * $signed(basis_u_prod[BASIS_IQ_W-1:VL_SAMPLE_W]);
+        basis_prod_sat <= basis_sat_all[order-2];
       end
 
-      assign {basis_value_i, basis_i_frac_unused} = $unsigned(basis_prod_i_s27) + BASIS_TERM_HALF;
-      assign {basis_value_q, basis_q_frac_unused} = $unsigned(basis_prod_q_s27) + BASIS_TERM_HALF;
+      assign {basis_sum_i, basis_i_frac_unused} = $unsigned(basis_prod_i) + BASIS_TERM_HALF;
+      assign {basis_sum_q, basis_q_frac_unused} = $unsigned(basis_prod_q) + BASIS_TERM_HALF;
 
       always @(posedge clk) begin
-        basis_out[(order-1)*BASIS_IQ_W+:BASIS_IQ_W] <= {
-          basis_sat_term(basis_value_q), basis_sat_term(basis_value_i)
-        };
+        basis_value_i   <= basis_sum_i;
+        basis_value_q   <= basis_sum_q;
+        basis_value_sat <= basis_prod_sat;
+      end
+
+      always @(posedge clk) begin
+        if (basis_value_sat) begin
+          basis_out[(order-1)*BASIS_IQ_W+:BASIS_IQ_W] <= basis_full_term;
+        end else begin
+          basis_out[(order-1)*BASIS_IQ_W+:BASIS_IQ_W] <= {
+            basis_sat_term(basis_value_q), basis_sat_term(basis_value_i)
+          };
+        end
       end
     end
   endgenerate

@@ -75,7 +75,7 @@ localparam integer VL_COEF_FK     = 12;   // fraction bits, orders 2 and up
 localparam integer VL_COEF_STRIDE = 8;    // window index = (k-1)*8 + m
 localparam integer VL_COEF_AW     = 7;
 localparam integer VL_ACC_GUARD   = 3;    // fraction bits kept below the LSB
-localparam integer VL_BASIS_LAT   = 28;   // basis input to basis terms
+localparam integer VL_BASIS_LAT   = 36;   // basis input to basis terms
 localparam integer VL_ACT_LAT     = 80;   // actuator input to limiter output
 
 // ---------------------------------------------------------------------------

@@ -71,13 +71,13 @@ module vl_act #(
   // at slot c - 416, inside the window of the interface specification,
   // section 3. Sampling next to the products would switch before c - 420.
   localparam integer ACT_SAMPLE_STAGE = 18;
-  localparam integer ACT_TAP_STAGE = VL_BASIS_LAT + 1;  // 29, with the coefficient set
-  localparam integer ACT_PROD_STAGE = ACT_TAP_STAGE + 1;  // 30
-  localparam integer ACT_TERM_STAGE = ACT_PROD_STAGE + 1;  // 31
-  localparam integer ACT_SUM_STAGE = ACT_TERM_STAGE + ACT_TREE_LEVELS;  // 37
-  localparam integer ACT_LIM_IN_STAGE = ACT_SUM_STAGE + 1;  // 38
-  localparam integer ACT_LIM_LAT = 2 * VL_CORDIC_LAT + 2;
-  localparam integer ACT_LIM_OUT_STAGE = ACT_LIM_IN_STAGE + ACT_LIM_LAT;  // 74
+  localparam integer ACT_TAP_STAGE = VL_BASIS_LAT;  // 36, with the coefficient set
+  localparam integer ACT_PROD_STAGE = ACT_TAP_STAGE + 1;  // 37
+  localparam integer ACT_TERM_STAGE = ACT_PROD_STAGE + 1;  // 38
+  localparam integer ACT_SUM_STAGE = ACT_TERM_STAGE + ACT_TREE_LEVELS - 1;  // 43
+  localparam integer ACT_LIM_IN_STAGE = ACT_SUM_STAGE + 1;  // 44
+  localparam integer ACT_LIM_LAT = 2 * VL_CORDIC_LAT + 1;
+  localparam integer ACT_LIM_OUT_STAGE = ACT_LIM_IN_STAGE + ACT_LIM_LAT;  // 79
 
   // ---------------------------------------------------------------------------
   // Line lengths
@@ -131,10 +131,10 @@ module vl_act #(
   reg  [            ACT_LIM_LEN-1:0] act_lim_on_line;
   reg  [ACT_LIM_LEN*VL_THRESH_W-1:0] act_level_line;
 
-  wire                               act_bank_s28;
-  wire                               act_bypass_s37;
-  wire                               act_lim_on_s38;
-  wire [            VL_THRESH_W-1:0] act_level_s38;
+  wire                               act_bank_s35;
+  wire                               act_bypass_s43;
+  wire                               act_lim_on_s44;
+  wire [            VL_THRESH_W-1:0] act_level_s44;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,10 +152,10 @@ module vl_act #(
     end
   end
 
-  assign act_bank_s28   = act_bank_line[ACT_BANK_LEN-1];
-  assign act_bypass_s37 = act_bypass_line[ACT_BYPASS_LEN-1];
-  assign act_lim_on_s38 = act_lim_on_line[ACT_LIM_LEN-1];
-  assign act_level_s38  = act_level_line[(ACT_LIM_LEN-1)*VL_THRESH_W+:VL_THRESH_W];
+  assign act_bank_s35   = act_bank_line[ACT_BANK_LEN-1];
+  assign act_bypass_s43 = act_bypass_line[ACT_BYPASS_LEN-1];
+  assign act_lim_on_s44 = act_lim_on_line[ACT_LIM_LEN-1];
+  assign act_level_s44  = act_level_line[(ACT_LIM_LEN-1)*VL_THRESH_W+:VL_THRESH_W];
 
   // ---------------------------------------------------------------------------
   // Coefficient write delay
@@ -315,7 +315,7 @@ module vl_act #(
   // Basis terms
   // ---------------------------------------------------------------------------
   wire [   ACT_IQ_W-1:0] act_u_in;
-  wire [ACT_BASIS_W-1:0] act_basis_s28;
+  wire [ACT_BASIS_W-1:0] act_basis_s36;
 
   assign act_u_in = u_valid ? {u_q, u_i} : {ACT_IQ_W{1'b0}};
 
@@ -325,7 +325,7 @@ module vl_act #(
       .clk       (clk),
       .basis_in_i(act_u_in[VL_SAMPLE_W-1:0]),
       .basis_in_q(act_u_in[ACT_IQ_W-1:VL_SAMPLE_W]),
-      .basis_out (act_basis_s28)
+      .basis_out (act_basis_s36)
   );
 
   // ---------------------------------------------------------------------------
@@ -349,35 +349,46 @@ module vl_act #(
   // ---------------------------------------------------------------------------
   // Basis taps, tap m = slot n - m
   // ---------------------------------------------------------------------------
-  reg  [DPD_MEMORY*ACT_BASIS_W-1:0] act_tap_s29;
+  wire [DPD_MEMORY*ACT_BASIS_W-1:0] act_tap_s36;
   wire [           ACT_BASIS_W-1:0] act_tap_in;
 
-  assign act_tap_in = act_basis_live ? act_basis_s28 : {ACT_BASIS_W{1'b0}};
+  assign act_tap_in = act_basis_live ? act_basis_s36 : {ACT_BASIS_W{1'b0}};
 
-  // The taps need no reset. While the basis refills after a reset, zeros
-  // shift through every tap before the first live term arrives.
+  // Tap 0 is the basis register itself. The older taps need no reset. While
+  // the basis refills after a reset, zeros shift through every tap before
+  // the first live term arrives.
   generate
     if (DPD_MEMORY == 1) begin : g_tap_one
+      assign act_tap_s36 = act_tap_in;
+    end else if (DPD_MEMORY == 2) begin : g_tap_two
+      reg [ACT_BASIS_W-1:0] act_tap_old;
+
       always @(posedge clk) begin
-        act_tap_s29 <= act_tap_in;
+        act_tap_old <= act_tap_in;
       end
+
+      assign act_tap_s36 = {act_tap_old, act_tap_in};
     end else begin : g_tap_line
+      reg [(DPD_MEMORY-1)*ACT_BASIS_W-1:0] act_tap_old;
+
       always @(posedge clk) begin
-        act_tap_s29 <= {act_tap_s29[(DPD_MEMORY-1)*ACT_BASIS_W-1:0], act_tap_in};
+        act_tap_old <= {act_tap_old[(DPD_MEMORY-2)*ACT_BASIS_W-1:0], act_tap_in};
       end
+
+      assign act_tap_s36 = {act_tap_old, act_tap_in};
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
   // Coefficient set of the slot
   // ---------------------------------------------------------------------------
-  reg [ACT_BANK_W-1:0] act_coef_s29;
+  reg [ACT_BANK_W-1:0] act_coef_s36;
 
   always @(posedge clk) begin
-    if (act_bank_s28) begin
-      act_coef_s29 <= act_coef_bank1;
+    if (act_bank_s35) begin
+      act_coef_s36 <= act_coef_bank1;
     end else begin
-      act_coef_s29 <= act_coef_bank0;
+      act_coef_s36 <= act_coef_bank0;
     end
   end
 
@@ -411,17 +422,17 @@ module vl_act #(
         wire        [ACT_PROD_W-ACT_PART_W-1:0] act_ri_sign_unused;
         wire        [ACT_PROD_W-ACT_PART_W-1:0] act_ir_sign_unused;
 
-        reg         [           ACT_PART_W-1:0] act_rr_s30;
-        reg         [           ACT_PART_W-1:0] act_ii_s30;
-        reg         [           ACT_PART_W-1:0] act_ri_s30;
-        reg         [           ACT_PART_W-1:0] act_ir_s30;
-        reg         [           ACT_PART_W-1:0] act_term_re_s31;
-        reg         [           ACT_PART_W-1:0] act_term_im_s31;
+        reg         [           ACT_PART_W-1:0] act_rr_s37;
+        reg         [           ACT_PART_W-1:0] act_ii_s37;
+        reg         [           ACT_PART_W-1:0] act_ri_s37;
+        reg         [           ACT_PART_W-1:0] act_ir_s37;
+        reg         [           ACT_PART_W-1:0] act_term_re_s38;
+        reg         [           ACT_PART_W-1:0] act_term_im_s38;
 
-        assign act_a_re = $signed(act_coef_s29[ENTRY*ACT_IQ_W+:VL_COEF_W]);
-        assign act_a_im = $signed(act_coef_s29[ENTRY*ACT_IQ_W+VL_COEF_W+:VL_COEF_W]);
-        assign act_b_re = $signed(act_tap_s29[TAP*ACT_IQ_W+:VL_SAMPLE_W]);
-        assign act_b_im = $signed(act_tap_s29[TAP*ACT_IQ_W+VL_SAMPLE_W+:VL_SAMPLE_W]);
+        assign act_a_re = $signed(act_coef_s36[ENTRY*ACT_IQ_W+:VL_COEF_W]);
+        assign act_a_im = $signed(act_coef_s36[ENTRY*ACT_IQ_W+VL_COEF_W+:VL_COEF_W]);
+        assign act_b_re = $signed(act_tap_s36[TAP*ACT_IQ_W+:VL_SAMPLE_W]);
+        assign act_b_im = $signed(act_tap_s36[TAP*ACT_IQ_W+VL_SAMPLE_W+:VL_SAMPLE_W]);
 
         assign act_rr = act_a_re * act_b_re;
         assign act_ii = act_a_im * act_b_im;
@@ -434,23 +445,23 @@ module vl_act #(
         assign {act_ir_sign_unused, act_ir_part} = $unsigned(act_ir >>> SHIFT);
 
         always @(posedge clk) begin
-          act_rr_s30 <= act_rr_part;
-          act_ii_s30 <= act_ii_part;
-          act_ri_s30 <= act_ri_part;
-          act_ir_s30 <= act_ir_part;
+          act_rr_s37 <= act_rr_part;
+          act_ii_s37 <= act_ii_part;
+          act_ri_s37 <= act_ri_part;
+          act_ir_s37 <= act_ir_part;
         end
 
         // Shifted products stay within 2^21, so a 23-bit term never wraps
         always @(posedge clk) begin
-          act_term_re_s31 <= act_rr_s30 - act_ii_s30;
-          act_term_im_s31 <= act_ri_s30 + act_ir_s30;
+          act_term_re_s38 <= act_rr_s37 - act_ii_s37;
+          act_term_im_s38 <= act_ri_s37 + act_ir_s37;
         end
 
         assign act_leaf_re[ENTRY*ACT_SUM_W+:ACT_SUM_W] = {
-          {ACT_TREE_LEVELS{act_term_re_s31[ACT_PART_W-1]}}, act_term_re_s31
+          {ACT_TREE_LEVELS{act_term_re_s38[ACT_PART_W-1]}}, act_term_re_s38
         };
         assign act_leaf_im[ENTRY*ACT_SUM_W+:ACT_SUM_W] = {
-          {ACT_TREE_LEVELS{act_term_im_s31[ACT_PART_W-1]}}, act_term_im_s31
+          {ACT_TREE_LEVELS{act_term_im_s38[ACT_PART_W-1]}}, act_term_im_s38
         };
       end
     end
@@ -471,10 +482,12 @@ module vl_act #(
   // ---------------------------------------------------------------------------
   // Adder tree, node n at slot n - 1, root n = 1
   // ---------------------------------------------------------------------------
-  reg  [(ACT_LEAVES-1)*ACT_SUM_W-1:0] act_node_re;
-  reg  [(ACT_LEAVES-1)*ACT_SUM_W-1:0] act_node_im;
-  wire [               ACT_SUM_W-1:0] act_sum_re_s37;
-  wire [               ACT_SUM_W-1:0] act_sum_im_s37;
+  // The root add has no register of its own. It feeds the saturating select
+  // below, which holds no second add.
+  reg  [(ACT_LEAVES-1)*ACT_SUM_W-1:ACT_SUM_W] act_node_re;
+  reg  [(ACT_LEAVES-1)*ACT_SUM_W-1:ACT_SUM_W] act_node_im;
+  wire [                       ACT_SUM_W-1:0] act_sum_re_s43;
+  wire [                       ACT_SUM_W-1:0] act_sum_im_s43;
 
   genvar node;
   generate
@@ -496,27 +509,29 @@ module vl_act #(
         assign act_right_im = act_node_im[(2*node)*ACT_SUM_W+:ACT_SUM_W];
       end
 
-      always @(posedge clk) begin
-        act_node_re[(node-1)*ACT_SUM_W+:ACT_SUM_W] <= act_left_re + act_right_re;
-        act_node_im[(node-1)*ACT_SUM_W+:ACT_SUM_W] <= act_left_im + act_right_im;
+      if (node == 1) begin : g_root
+        assign act_sum_re_s43 = act_left_re + act_right_re;
+        assign act_sum_im_s43 = act_left_im + act_right_im;
+      end else begin : g_inner
+        always @(posedge clk) begin
+          act_node_re[(node-1)*ACT_SUM_W+:ACT_SUM_W] <= act_left_re + act_right_re;
+          act_node_im[(node-1)*ACT_SUM_W+:ACT_SUM_W] <= act_left_im + act_right_im;
+        end
       end
     end
   endgenerate
-
-  assign act_sum_re_s37 = act_node_re[ACT_SUM_W-1:0];
-  assign act_sum_im_s37 = act_node_im[ACT_SUM_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Sample line for bypass, from order-1 tap 0
   // ---------------------------------------------------------------------------
   reg  [ACT_U_LEN*ACT_IQ_W-1:0] act_u_line;
-  wire [          ACT_IQ_W-1:0] act_u_s37;
+  wire [          ACT_IQ_W-1:0] act_u_s43;
 
   always @(posedge clk) begin
-    act_u_line <= {act_u_line[(ACT_U_LEN-1)*ACT_IQ_W-1:0], act_tap_s29[ACT_IQ_W-1:0]};
+    act_u_line <= {act_u_line[(ACT_U_LEN-1)*ACT_IQ_W-1:0], act_tap_s36[ACT_IQ_W-1:0]};
   end
 
-  assign act_u_s37 = act_u_line[(ACT_U_LEN-1)*ACT_IQ_W+:ACT_IQ_W];
+  assign act_u_s43 = act_u_line[(ACT_U_LEN-1)*ACT_IQ_W+:ACT_IQ_W];
 
   // ---------------------------------------------------------------------------
   // Scaled sum or bypass sample
@@ -526,53 +541,69 @@ module vl_act #(
   wire [          VL_ACC_GUARD-1:0] act_re_frac_unused;
   wire [          VL_ACC_GUARD-1:0] act_im_frac_unused;
 
-  reg  [              ACT_IQ_W-1:0] act_w_s38;
+  reg  [              ACT_IQ_W-1:0] act_w_s44;
 
-  assign {act_value_re, act_re_frac_unused} = act_sum_re_s37;
-  assign {act_value_im, act_im_frac_unused} = act_sum_im_s37;
+  assign {act_value_re, act_re_frac_unused} = act_sum_re_s43;
+  assign {act_value_im, act_im_frac_unused} = act_sum_im_s43;
 
   // A bypassed sample goes through the limiter with the limit off, which
   // passes it unchanged, so no second sample line is needed.
   always @(posedge clk) begin
-    if (act_bypass_s37) begin
-      act_w_s38 <= act_u_s37;
+    if (act_bypass_s43) begin
+      act_w_s44 <= act_u_s43;
     end else begin
-      act_w_s38 <= {act_sat(act_value_im), act_sat(act_value_re)};
+      act_w_s44 <= {act_sat(act_value_im), act_sat(act_value_re)};
     end
   end
 
   // ---------------------------------------------------------------------------
   // Limiter
   // ---------------------------------------------------------------------------
-  wire [VL_SAMPLE_W-1:0] act_lim_i_s74;
-  wire [VL_SAMPLE_W-1:0] act_lim_q_s74;
-  wire                   act_lim_clip_s74;
+  wire [VL_SAMPLE_W-1:0] act_lim_i_s79;
+  wire [VL_SAMPLE_W-1:0] act_lim_q_s79;
+  wire                   act_lim_clip_s79;
 
   vl_act_lim u_lim (
       .clk         (clk),
       .rst_n       (rst_n),
-      .lim_in_on   (act_lim_on_s38),
-      .lim_in_level(act_level_s38),
-      .lim_in_i    (act_w_s38[VL_SAMPLE_W-1:0]),
-      .lim_in_q    (act_w_s38[ACT_IQ_W-1:VL_SAMPLE_W]),
-      .lim_out_i   (act_lim_i_s74),
-      .lim_out_q   (act_lim_q_s74),
-      .lim_out_clip(act_lim_clip_s74)
+      .lim_in_on   (act_lim_on_s44),
+      .lim_in_level(act_level_s44),
+      .lim_in_i    (act_w_s44[VL_SAMPLE_W-1:0]),
+      .lim_in_q    (act_w_s44[ACT_IQ_W-1:VL_SAMPLE_W]),
+      .lim_out_i   (act_lim_i_s79),
+      .lim_out_q   (act_lim_q_s79),
+      .lim_out_clip(act_lim_clip_s79)
   );
 
   // ---------------------------------------------------------------------------
   // Output alignment
   // ---------------------------------------------------------------------------
-  reg  [ACT_PAD_LEN*(ACT_IQ_W+1)-1:0] act_pad_line;
-  wire [                  ACT_IQ_W:0] act_pad_s79;
+  wire [ACT_IQ_W:0] act_pad_s79;
 
-  always @(posedge clk) begin
-    act_pad_line <= {
-      act_pad_line[(ACT_PAD_LEN-1)*(ACT_IQ_W+1)-1:0], act_lim_clip_s74, act_lim_q_s74, act_lim_i_s74
-    };
-  end
+  generate
+    if (ACT_PAD_LEN == 0) begin : g_no_pad
+      assign act_pad_s79 = {act_lim_clip_s79, act_lim_q_s79, act_lim_i_s79};
+    end else begin : g_pad
+      reg [ACT_PAD_LEN*(ACT_IQ_W+1)-1:0] act_pad_line;
 
-  assign act_pad_s79 = act_pad_line[(ACT_PAD_LEN-1)*(ACT_IQ_W+1)+:ACT_IQ_W+1];
+      if (ACT_PAD_LEN == 1) begin : g_one
+        always @(posedge clk) begin
+          act_pad_line <= {act_lim_clip_s79, act_lim_q_s79, act_lim_i_s79};
+        end
+      end else begin : g_line
+        always @(posedge clk) begin
+          act_pad_line <= {
+            act_pad_line[(ACT_PAD_LEN-1)*(ACT_IQ_W+1)-1:0],
+            act_lim_clip_s79,
+            act_lim_q_s79,
+            act_lim_i_s79
+          };
+        end
+      end
+
+      assign act_pad_s79 = act_pad_line[(ACT_PAD_LEN-1)*(ACT_IQ_W+1)+:ACT_IQ_W+1];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

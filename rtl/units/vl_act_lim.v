@@ -11,7 +11,7 @@ module vl_act_lim (
     input wire [15:0] lim_in_i,
     input wire [15:0] lim_in_q,
 
-    // slot 2 * VL_CORDIC_LAT + 2 cycles later
+    // slot 2 * VL_CORDIC_LAT + 1 cycles later
     output reg [15:0] lim_out_i,
     output reg [15:0] lim_out_q,
     output reg        lim_out_clip
@@ -26,15 +26,14 @@ module vl_act_lim (
   localparam integer LIM_MAG_STAGE = VL_CORDIC_LAT;  // 17
   localparam integer LIM_CLIP_STAGE = LIM_MAG_STAGE + 1;  // 18
   localparam integer LIM_ROT_STAGE = LIM_MAG_STAGE + VL_CORDIC_LAT;  // 34
-  localparam integer LIM_ROUND_STAGE = LIM_ROT_STAGE + 1;  // 35
 
   // ---------------------------------------------------------------------------
   // Line lengths
   // ---------------------------------------------------------------------------
   localparam integer LIM_LEVEL_LEN = LIM_MAG_STAGE - 1;
   localparam integer LIM_ON_LEN = LIM_MAG_STAGE;
-  localparam integer LIM_CLIP_LEN = LIM_ROUND_STAGE - LIM_CLIP_STAGE + 1;
-  localparam integer LIM_DATA_LEN = LIM_ROUND_STAGE;
+  localparam integer LIM_CLIP_LEN = LIM_ROT_STAGE - LIM_CLIP_STAGE + 1;
+  localparam integer LIM_DATA_LEN = LIM_ROT_STAGE;
 
   // ---------------------------------------------------------------------------
   // Widths and constants
@@ -82,7 +81,7 @@ module vl_act_lim (
 
   wire                                 lim_on_s17;
   wire [              VL_THRESH_W-1:0] lim_level_s16;
-  wire [                 LIM_IQ_W-1:0] lim_data_s35;
+  wire [                 LIM_IQ_W-1:0] lim_data_s34;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,7 +99,7 @@ module vl_act_lim (
 
   assign lim_on_s17    = lim_on_line[LIM_ON_LEN-1];
   assign lim_level_s16 = lim_level_line[(LIM_LEVEL_LEN-1)*VL_THRESH_W+:VL_THRESH_W];
-  assign lim_data_s35  = lim_data_line[(LIM_DATA_LEN-1)*LIM_IQ_W+:LIM_IQ_W];
+  assign lim_data_s34  = lim_data_line[(LIM_DATA_LEN-1)*LIM_IQ_W+:LIM_IQ_W];
 
   // ---------------------------------------------------------------------------
   // Magnitude and phase
@@ -139,7 +138,7 @@ module vl_act_lim (
   // Clip decision
   // ---------------------------------------------------------------------------
   reg  [LIM_CLIP_LEN-1:0] lim_clip_line;
-  wire                    lim_clip_s35;
+  wire                    lim_clip_s34;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,7 +148,7 @@ module vl_act_lim (
     end
   end
 
-  assign lim_clip_s35 = lim_clip_line[LIM_CLIP_LEN-1];
+  assign lim_clip_s34 = lim_clip_line[LIM_CLIP_LEN-1];
 
   // ---------------------------------------------------------------------------
   // Limit vector at the slot phase
@@ -166,42 +165,33 @@ module vl_act_lim (
   );
 
   // ---------------------------------------------------------------------------
-  // Rounding
+  // Rounding and output select
   // ---------------------------------------------------------------------------
   wire [LIM_ROUND_W-LIM_GUARD-1:0] lim_value_x;
   wire [LIM_ROUND_W-LIM_GUARD-1:0] lim_value_y;
   wire [            LIM_GUARD-1:0] lim_x_frac_unused;
   wire [            LIM_GUARD-1:0] lim_y_frac_unused;
 
-  reg  [             LIM_IQ_W-1:0] lim_round_s35;
-
   assign {lim_value_x, lim_x_frac_unused} =
       {lim_rot_x_s34[VL_CORDIC_W-1], lim_rot_x_s34} + LIM_ROUND_HALF;
   assign {lim_value_y, lim_y_frac_unused} =
       {lim_rot_y_s34[VL_CORDIC_W-1], lim_rot_y_s34} + LIM_ROUND_HALF;
 
-  always @(posedge clk) begin
-    lim_round_s35 <= {lim_sat(lim_value_y), lim_sat(lim_value_x)};
-  end
-
-  // ---------------------------------------------------------------------------
-  // Output select
-  // ---------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lim_out_clip <= 1'b0;
     end else begin
-      lim_out_clip <= lim_clip_s35;
+      lim_out_clip <= lim_clip_s34;
     end
   end
 
   always @(posedge clk) begin
-    if (lim_clip_s35) begin
-      lim_out_i <= lim_round_s35[VL_SAMPLE_W-1:0];
-      lim_out_q <= lim_round_s35[LIM_IQ_W-1:VL_SAMPLE_W];
+    if (lim_clip_s34) begin
+      lim_out_i <= lim_sat(lim_value_x);
+      lim_out_q <= lim_sat(lim_value_y);
     end else begin
-      lim_out_i <= lim_data_s35[VL_SAMPLE_W-1:0];
-      lim_out_q <= lim_data_s35[LIM_IQ_W-1:VL_SAMPLE_W];
+      lim_out_i <= lim_data_s34[VL_SAMPLE_W-1:0];
+      lim_out_q <= lim_data_s34[LIM_IQ_W-1:VL_SAMPLE_W];
     end
   end
 
