@@ -17,9 +17,9 @@ module vl_nwt_solve_chk #(
     solve_step_wr_en,
     solve_step_wr_index,
     solve_main_s0,
-    solve_main_s22,
+    solve_main_s25,
     solve_vector_s0,
-    solve_index_s22,
+    solve_index_s25,
     solve_main_line,
     solve_index_line,
     solve_flag_line,
@@ -60,9 +60,9 @@ module vl_nwt_solve_chk #(
   input logic solve_step_wr_en;
   input logic [CHK_PORT_IDX_W-1:0] solve_step_wr_index;
   input logic solve_main_s0;
-  input logic solve_main_s22;
+  input logic solve_main_s25;
   input logic [CHK_IDX_W-1:0] solve_vector_s0;
-  input logic [CHK_IDX_W-1:0] solve_index_s22;
+  input logic [CHK_IDX_W-1:0] solve_index_s25;
   input logic [CHK_WB-1:0] solve_main_line;
   input logic [CHK_INDEX_LEN*CHK_IDX_W-1:0] solve_index_line;
   input logic [CHK_WB*CHK_FLAG_W-1:0] solve_flag_line;
@@ -210,7 +210,7 @@ module vl_nwt_solve_chk #(
     chk_acc_clash = 1'b0;
     for (int stage = CHK_BASE + 1; stage <= CHK_WB; stage++) begin
       if (solve_main_line[stage-1] &&
-          (solve_index_line[(stage-1)*CHK_IDX_W+:CHK_IDX_W] == solve_index_s22)) begin
+          (solve_index_line[(stage-1)*CHK_IDX_W+:CHK_IDX_W] == solve_index_s25)) begin
         chk_acc_clash = 1'b1;
       end
     end
@@ -228,7 +228,7 @@ module vl_nwt_solve_chk #(
 
   a_acc_hazard :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (solve_main_s22 && solve_b_acc && solve_w_acc) |-> !chk_acc_clash)
+      (solve_main_s25 && solve_b_acc && solve_w_acc) |-> !chk_acc_clash)
   else $error("accumulator read while a write to the same entry is in flight");
 
   a_chain_hazard :

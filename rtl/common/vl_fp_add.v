@@ -26,7 +26,6 @@ module vl_fp_add (
   localparam [ADD_EXP_W-1:0] ADD_EXP_MAX = {ADD_EXP_W{1'b1}};
   localparam [ADD_EXP_W-1:0] ADD_EXP_ZERO = {ADD_EXP_W{1'b0}};
   localparam [ADD_EXP_W-1:0] ADD_FAR = 26;  // shifts from here on leave only sticky
-  localparam signed [ADD_E_W-1:0] ADD_E_ONE = 1;
   localparam signed [ADD_E_W-1:0] ADD_E_ZERO = 0;
   localparam signed [ADD_E_W-1:0] ADD_E_TOP = 254;
 
@@ -145,7 +144,8 @@ module vl_fp_add (
   reg                 add_zero_sign_s4;
   reg                 add_special_s4;
   reg                 add_special_sign_s4;
-  reg [ADD_EXP_W-1:0] add_exp_s4;
+  reg [  ADD_E_W-1:0] add_exp_one_s4;
+  reg [ADD_EXP_W-1:0] add_exp_two_s4;
   reg [ADD_SUM_W-1:0] add_sum_s4;
 
   always @(posedge clk) begin
@@ -153,7 +153,8 @@ module vl_fp_add (
     add_zero_sign_s4    <= add_zero_sign_s3;
     add_special_s4      <= add_special_s3;
     add_special_sign_s4 <= add_special_sign_s3;
-    add_exp_s4          <= add_exp_s3;
+    add_exp_one_s4      <= {2'b00, add_exp_s3} + {{(ADD_E_W - 1) {1'b0}}, 1'b1};
+    add_exp_two_s4      <= add_exp_s3 + {{(ADD_EXP_W - 2) {1'b0}}, 2'd2};
     add_sum_s4          <= add_sub_s3 ? add_big_ext - add_small_ext : add_big_ext + add_small_ext;
   end
 
@@ -161,7 +162,9 @@ module vl_fp_add (
   // Stage 5: normalize and decide rounding
   // ---------------------------------------------------------------------------
   // The sum's top bit weighs twice the larger operand's leading one, so the
-  // result exponent is that operand's exponent plus one less the shift.
+  // result exponent is that operand's exponent plus one less the shift. Both
+  // it and the exponent after a rounding carry are one subtraction from a
+  // value prepared in the stage before.
   wire        [ADD_SHIFT_W-1:0] add_lead;
   wire                          add_sum_zero;
   wire        [  ADD_SUM_W-1:0] add_norm;
@@ -170,6 +173,7 @@ module vl_fp_add (
   wire                          add_sticky;
   wire                          add_round;
   wire signed [    ADD_E_W-1:0] add_exp;
+  wire        [  ADD_EXP_W-1:0] add_exp_up;
 
   vl_fp_lzc #(
       .WIDTH  (ADD_SUM_W),
@@ -185,11 +189,8 @@ module vl_fp_add (
   assign add_guard = add_norm[ADD_SUM_W-ADD_SIG_W-1];
   assign add_sticky = |add_norm[ADD_SUM_W-ADD_SIG_W-2:0];
   assign add_round = add_guard & (add_sticky | add_sig[0]);
-  assign add_exp = $signed(
-      {2'b00, add_exp_s4}
-  ) + ADD_E_ONE - $signed(
-      {{(ADD_E_W - ADD_SHIFT_W) {1'b0}}, add_lead}
-  );
+  assign add_exp = $signed(add_exp_one_s4 - {{(ADD_E_W - ADD_SHIFT_W) {1'b0}}, add_lead});
+  assign add_exp_up = add_exp_two_s4 - {{(ADD_EXP_W - ADD_SHIFT_W) {1'b0}}, add_lead};
 
   reg                  add_sign_s5;
   reg                  add_special_s5;
@@ -217,7 +218,7 @@ module vl_fp_add (
     add_round_s5   <= add_round;
     add_carry_s5   <= add_round & (&add_sig);
     add_exp_s5     <= add_exp[ADD_EXP_W-1:0];
-    add_exp_up_s5  <= add_exp[ADD_EXP_W-1:0] + 1'b1;
+    add_exp_up_s5  <= add_exp_up;
     add_over_s5    <= add_exp > ADD_E_TOP;
     add_over_up_s5 <= add_exp == ADD_E_TOP;
     add_normal_s5  <= add_exp > ADD_E_ZERO;

@@ -274,16 +274,20 @@ module vl_fp_recip (
       {{(RECIP_Q_W + 1 - RECIP_C2_STEP_W) {recip_c2_step[RECIP_C2_STEP_W-1]}}, recip_c2_step}
   );
 
-  reg                        recip_sign_s9;
-  reg                        recip_inf_s9;
-  reg signed [RECIP_E_W-1:0] recip_exp_s9;
-  reg        [RECIP_Q_W-1:0] recip_y2_s9;
+  reg                          recip_sign_s9;
+  reg                          recip_inf_s9;
+  reg signed [  RECIP_E_W-1:0] recip_exp_s9;
+  reg signed [  RECIP_E_W-1:0] recip_exp_one_s9;
+  reg        [RECIP_EXP_W-1:0] recip_exp_two_s9;
+  reg        [  RECIP_Q_W-1:0] recip_y2_s9;
 
   always @(posedge clk) begin
     recip_sign_s9 <= recip_sign_s8;
-    recip_inf_s9  <= recip_inf_s8;
-    recip_exp_s9  <= recip_exp_s8;
-    recip_y2_s9   <= recip_y2;
+    recip_inf_s9 <= recip_inf_s8;
+    recip_exp_s9 <= recip_exp_s8;
+    recip_exp_one_s9 <= recip_exp_s8 + $signed({{(RECIP_E_W - 1) {1'b0}}, 1'b1});
+    recip_exp_two_s9 <= recip_exp_s8[RECIP_EXP_W-1:0] + {{(RECIP_EXP_W - 2) {1'b0}}, 2'd2};
+    recip_y2_s9 <= recip_y2;
   end
 
   // ---------------------------------------------------------------------------
@@ -295,6 +299,7 @@ module vl_fp_recip (
   wire                          recip_sticky;
   wire                          recip_round;
   wire signed [  RECIP_E_W-1:0] recip_exp_norm;
+  wire        [RECIP_EXP_W-1:0] recip_exp_norm_up;
 
   assign recip_norm = recip_y2_s9[RECIP_Q_W-1];
   assign recip_sig = recip_norm ? recip_y2_s9[RECIP_Q_W-1-:RECIP_SIG_W]
@@ -303,7 +308,8 @@ module vl_fp_recip (
   assign recip_sticky = recip_norm ? |recip_y2_s9[RECIP_REST_W-2:0]
                                    : |recip_y2_s9[RECIP_REST_W-3:0];
   assign recip_round = recip_guard & (recip_sticky | recip_sig[0]);
-  assign recip_exp_norm = recip_exp_s9 + $signed({{(RECIP_E_W - 1) {1'b0}}, recip_norm});
+  assign recip_exp_norm = recip_norm ? recip_exp_one_s9 : recip_exp_s9;
+  assign recip_exp_norm_up = recip_norm ? recip_exp_two_s9 : recip_exp_one_s9[RECIP_EXP_W-1:0];
 
   reg                    recip_sign_s10;
   reg                    recip_inf_s10;
@@ -322,7 +328,7 @@ module vl_fp_recip (
     recip_round_s10  <= recip_round;
     recip_carry_s10  <= recip_round & (&recip_sig);
     recip_exp_s10    <= recip_exp_norm[RECIP_EXP_W-1:0];
-    recip_exp_up_s10 <= recip_exp_norm[RECIP_EXP_W-1:0] + 1'b1;
+    recip_exp_up_s10 <= recip_exp_norm_up;
     recip_normal_s10 <= recip_exp_norm > RECIP_E_ZERO;
     recip_edge_s10   <= recip_exp_norm == RECIP_E_ZERO;
   end

@@ -416,13 +416,17 @@ module vl_fp_rsqrt (
   reg                   rsqrt_sign_s12;
   reg                   rsqrt_inf_s12;
   reg [RSQRT_EXP_W-1:0] rsqrt_exp_s12;
+  reg [RSQRT_EXP_W-1:0] rsqrt_exp_one_s12;
+  reg [RSQRT_EXP_W-1:0] rsqrt_exp_two_s12;
   reg [  RSQRT_Q_W-1:0] rsqrt_y2_s12;
 
   always @(posedge clk) begin
     rsqrt_sign_s12 <= rsqrt_sign_s11;
-    rsqrt_inf_s12  <= rsqrt_inf_s11;
-    rsqrt_exp_s12  <= rsqrt_exp_s11;
-    rsqrt_y2_s12   <= rsqrt_y2;
+    rsqrt_inf_s12 <= rsqrt_inf_s11;
+    rsqrt_exp_s12 <= rsqrt_exp_s11;
+    rsqrt_exp_one_s12 <= rsqrt_exp_s11 + {{(RSQRT_EXP_W - 1) {1'b0}}, 1'b1};
+    rsqrt_exp_two_s12 <= rsqrt_exp_s11 + {{(RSQRT_EXP_W - 2) {1'b0}}, 2'd2};
+    rsqrt_y2_s12 <= rsqrt_y2;
   end
 
   // ---------------------------------------------------------------------------
@@ -435,6 +439,7 @@ module vl_fp_rsqrt (
   wire                   rsqrt_sticky;
   wire                   rsqrt_round;
   wire [RSQRT_EXP_W-1:0] rsqrt_exp_norm;
+  wire [RSQRT_EXP_W-1:0] rsqrt_exp_norm_up;
 
   assign rsqrt_norm = rsqrt_y2_s12[RSQRT_Q_W-1];
   assign rsqrt_sig = rsqrt_norm ? rsqrt_y2_s12[RSQRT_Q_W-1-:RSQRT_SIG_W]
@@ -443,7 +448,8 @@ module vl_fp_rsqrt (
   assign rsqrt_sticky = rsqrt_norm ? |rsqrt_y2_s12[RSQRT_REST_W-2:0]
                                    : |rsqrt_y2_s12[RSQRT_REST_W-3:0];
   assign rsqrt_round = rsqrt_guard & (rsqrt_sticky | rsqrt_sig[0]);
-  assign rsqrt_exp_norm = rsqrt_exp_s12 + {{(RSQRT_EXP_W - 1) {1'b0}}, rsqrt_norm};
+  assign rsqrt_exp_norm = rsqrt_norm ? rsqrt_exp_one_s12 : rsqrt_exp_s12;
+  assign rsqrt_exp_norm_up = rsqrt_norm ? rsqrt_exp_two_s12 : rsqrt_exp_one_s12;
 
   reg                    rsqrt_sign_s13;
   reg                    rsqrt_inf_s13;
@@ -460,7 +466,7 @@ module vl_fp_rsqrt (
     rsqrt_round_s13  <= rsqrt_round;
     rsqrt_carry_s13  <= rsqrt_round & (&rsqrt_sig);
     rsqrt_exp_s13    <= rsqrt_exp_norm;
-    rsqrt_exp_up_s13 <= rsqrt_exp_norm + 1'b1;
+    rsqrt_exp_up_s13 <= rsqrt_exp_norm_up;
   end
 
   // ---------------------------------------------------------------------------

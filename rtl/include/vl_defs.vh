@@ -100,11 +100,11 @@ localparam integer VL_REASON_W     = 4;
 // ---------------------------------------------------------------------------
 localparam integer VL_FP_W         = 32;
 localparam integer VL_FP_ADD_LAT   = 6;
-localparam integer VL_FP_MUL_LAT   = 5;
+localparam integer VL_FP_MUL_LAT   = 6;
 localparam integer VL_FP_CVT_LAT   = 3;    // 48-bit integer to binary32
 localparam integer VL_FP_INT_LAT   = 3;    // binary32 to saturated 16-bit integer
-localparam integer VL_FP_RECIP_LAT = 20;
-localparam integer VL_FP_RSQRT_LAT = 28;
+localparam integer VL_FP_RECIP_LAT = 23;
+localparam integer VL_FP_RSQRT_LAT = 31;
 
 // ---------------------------------------------------------------------------
 // Frames and top level

@@ -76,10 +76,10 @@ module vl_nwt #(
   // Candidate stages, counted in cycles from the coefficient read
   // ---------------------------------------------------------------------------
   localparam integer NWT_OPER_STAGE = 2;
-  localparam integer NWT_PROD_STAGE = NWT_OPER_STAGE + VL_FP_MUL_LAT;  // 7
+  localparam integer NWT_PROD_STAGE = NWT_OPER_STAGE + VL_FP_MUL_LAT;  // 8
   localparam integer NWT_CVT_STAGE = NWT_OPER_STAGE + VL_FP_CVT_LAT;  // 5
-  localparam integer NWT_SUM_STAGE = NWT_PROD_STAGE + VL_FP_ADD_LAT;  // 13
-  localparam integer NWT_INT_STAGE = NWT_SUM_STAGE + VL_FP_INT_LAT;  // 16
+  localparam integer NWT_SUM_STAGE = NWT_PROD_STAGE + VL_FP_ADD_LAT;  // 14
+  localparam integer NWT_INT_STAGE = NWT_SUM_STAGE + VL_FP_INT_LAT;  // 17
   localparam integer NWT_CVT_PAD = NWT_PROD_STAGE - NWT_CVT_STAGE;
   localparam integer NWT_CAND_LEN = NWT_INT_STAGE;
 
@@ -147,7 +147,7 @@ module vl_nwt #(
   wire                           nwt_gram_done;
   wire                           nwt_solve_done;
   wire                           nwt_solve_fail;
-  reg                            nwt_cand_done_s17;
+  reg                            nwt_cand_done_s18;
   wire        [NWT_FP_SIG_W-1:0] nwt_lambda_floored;
   wire        [NWT_FP_SIG_W-1:0] nwt_mu_value;
   wire signed [  NWT_LOG2_W-1:0] nwt_halvings;
@@ -194,7 +194,7 @@ module vl_nwt #(
           end
         end
         NWT_CAND: begin
-          if (nwt_cand_done_s17) begin
+          if (nwt_cand_done_s18) begin
             nwt_state <= NWT_IDLE;
             nwt_done  <= 1'b1;
           end
@@ -433,7 +433,7 @@ module vl_nwt #(
   // ---------------------------------------------------------------------------
   reg  [NWT_CAND_LEN*NWT_CAND_W-1:0] nwt_cand_line;
   wire [             NWT_CAND_W-1:0] nwt_cand_ctl_s1;
-  wire [             NWT_CAND_W-1:0] nwt_cand_ctl_s16;
+  wire [             NWT_CAND_W-1:0] nwt_cand_ctl_s17;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,7 +444,7 @@ module vl_nwt #(
   end
 
   assign nwt_cand_ctl_s1  = nwt_cand_line[NWT_CAND_W-1:0];
-  assign nwt_cand_ctl_s16 = nwt_cand_line[(NWT_INT_STAGE-1)*NWT_CAND_W+:NWT_CAND_W];
+  assign nwt_cand_ctl_s17 = nwt_cand_line[(NWT_INT_STAGE-1)*NWT_CAND_W+:NWT_CAND_W];
 
   // ---------------------------------------------------------------------------
   // a + mu_eff * delta * 2^F_k in binary32
@@ -455,10 +455,10 @@ module vl_nwt #(
   reg  [NWT_CVT_PAD*NWT_STEP_W-1:0] nwt_a_fp_line;
 
   wire [            NWT_STEP_W-1:0] nwt_a_fp_s5;
-  wire [            NWT_STEP_W-1:0] nwt_a_fp_s7;
-  wire [            NWT_STEP_W-1:0] nwt_prod_s7;
-  wire [            NWT_STEP_W-1:0] nwt_sum_s13;
-  wire [              NWT_IQ_W-1:0] nwt_new_s16;
+  wire [            NWT_STEP_W-1:0] nwt_a_fp_s8;
+  wire [            NWT_STEP_W-1:0] nwt_prod_s8;
+  wire [            NWT_STEP_W-1:0] nwt_sum_s14;
+  wire [              NWT_IQ_W-1:0] nwt_new_s17;
 
   always @(posedge clk) begin
     nwt_a_s2     <= act_nwt_rd_data;
@@ -487,21 +487,21 @@ module vl_nwt #(
           .clk (clk),
           .fp_a(nwt_scale_s2),
           .fp_b(nwt_delta_s2[part*VL_FP_W+:VL_FP_W]),
-          .fp_y(nwt_prod_s7[part*VL_FP_W+:VL_FP_W])
+          .fp_y(nwt_prod_s8[part*VL_FP_W+:VL_FP_W])
       );
 
       vl_fp_add u_add (
           .clk   (clk),
-          .fp_a  (nwt_a_fp_s7[part*VL_FP_W+:VL_FP_W]),
-          .fp_b  (nwt_prod_s7[part*VL_FP_W+:VL_FP_W]),
+          .fp_a  (nwt_a_fp_s8[part*VL_FP_W+:VL_FP_W]),
+          .fp_b  (nwt_prod_s8[part*VL_FP_W+:VL_FP_W]),
           .fp_sub(1'b0),
-          .fp_y  (nwt_sum_s13[part*VL_FP_W+:VL_FP_W])
+          .fp_y  (nwt_sum_s14[part*VL_FP_W+:VL_FP_W])
       );
 
       vl_fp_to_int u_to_int (
           .clk   (clk),
-          .fp_a  (nwt_sum_s13[part*VL_FP_W+:VL_FP_W]),
-          .fp_int(nwt_new_s16[part*VL_SAMPLE_W+:VL_SAMPLE_W])
+          .fp_a  (nwt_sum_s14[part*VL_FP_W+:VL_FP_W]),
+          .fp_int(nwt_new_s17[part*VL_SAMPLE_W+:VL_SAMPLE_W])
       );
     end
   endgenerate
@@ -510,7 +510,7 @@ module vl_nwt #(
     nwt_a_fp_line <= {nwt_a_fp_line[(NWT_CVT_PAD-1)*NWT_STEP_W-1:0], nwt_a_fp_s5};
   end
 
-  assign nwt_a_fp_s7 = nwt_a_fp_line[(NWT_CVT_PAD-1)*NWT_STEP_W+:NWT_STEP_W];
+  assign nwt_a_fp_s8 = nwt_a_fp_line[(NWT_CVT_PAD-1)*NWT_STEP_W+:NWT_STEP_W];
 
   // ---------------------------------------------------------------------------
   // Candidate write
@@ -527,14 +527,14 @@ module vl_nwt #(
       nwt_coef_wr_bank  <= 1'b0;
       nwt_coef_wr_index <= {VL_COEF_AW{1'b0}};
       nwt_coef_wr_data  <= {NWT_IQ_W{1'b0}};
-      nwt_cand_done_s17 <= 1'b0;
+      nwt_cand_done_s18 <= 1'b0;
     end else begin
-      nwt_coef_wr_en    <= nwt_cand_ctl_s16[NWT_CAND_VALID] && nwt_free_bank;
-      nwt_cand_done_s17 <= nwt_cand_ctl_s16[NWT_CAND_LAST];
-      if (nwt_cand_ctl_s16[NWT_CAND_VALID]) begin
+      nwt_coef_wr_en    <= nwt_cand_ctl_s17[NWT_CAND_VALID] && nwt_free_bank;
+      nwt_cand_done_s18 <= nwt_cand_ctl_s17[NWT_CAND_LAST];
+      if (nwt_cand_ctl_s17[NWT_CAND_VALID]) begin
         nwt_coef_wr_bank  <= seq_nwt_bank;
-        nwt_coef_wr_index <= nwt_cand_ctl_s16[NWT_CAND_W-1:NWT_CAND_INDEX];
-        nwt_coef_wr_data  <= nwt_new_s16;
+        nwt_coef_wr_index <= nwt_cand_ctl_s17[NWT_CAND_W-1:NWT_CAND_INDEX];
+        nwt_coef_wr_data  <= nwt_new_s17;
       end
     end
   end

@@ -85,8 +85,8 @@ module vl_nwt_gram #(
   // ---------------------------------------------------------------------------
   // Stages, counted in cycles from the read request
   // ---------------------------------------------------------------------------
-  // s0 read request, s2 capture words, s30 basis terms, s31 taps and error,
-  // s32 MAC operands, s33 products, s34 terms, s35 sums, s36 carries folded.
+  // s0 read request, s2 capture words, s38 basis terms, s39 taps and error,
+  // s40 MAC operands, s41 products, s42 terms, s43 sums, s44 carries folded.
   localparam integer NWT_ERR_STAGE = 6;
   localparam integer NWT_TAP_STAGE = 2 + VL_BASIS_LAT + 1;
   localparam integer NWT_TERM_STAGE = NWT_TAP_STAGE + 3;
@@ -154,11 +154,11 @@ module vl_nwt_gram #(
   // ---------------------------------------------------------------------------
   reg  [NWT_CTL_LEN*NWT_CTL_W-1:0] nwt_ctl_line;
 
-  wire                             nwt_first_s31;
-  wire                             nwt_load_s34;
-  wire                             nwt_acc_s34;
-  wire                             nwt_last_s36;
-  wire                             nwt_final_s36;
+  wire                             nwt_first_s39;
+  wire                             nwt_load_s42;
+  wire                             nwt_acc_s42;
+  wire                             nwt_last_s44;
+  wire                             nwt_final_s44;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,11 +168,11 @@ module vl_nwt_gram #(
     end
   end
 
-  assign nwt_first_s31 = nwt_ctl_line[(NWT_TAP_STAGE-1)*NWT_CTL_W+NWT_CTL_FIRST];
-  assign nwt_load_s34  = nwt_ctl_line[(NWT_TERM_STAGE-1)*NWT_CTL_W+NWT_CTL_LOAD];
-  assign nwt_acc_s34   = nwt_ctl_line[(NWT_TERM_STAGE-1)*NWT_CTL_W+NWT_CTL_ACC];
-  assign nwt_last_s36  = nwt_ctl_line[(NWT_HOLD_STAGE-1)*NWT_CTL_W+NWT_CTL_LAST];
-  assign nwt_final_s36 = nwt_ctl_line[(NWT_HOLD_STAGE-1)*NWT_CTL_W+NWT_CTL_FINAL];
+  assign nwt_first_s39 = nwt_ctl_line[(NWT_TAP_STAGE-1)*NWT_CTL_W+NWT_CTL_FIRST];
+  assign nwt_load_s42  = nwt_ctl_line[(NWT_TERM_STAGE-1)*NWT_CTL_W+NWT_CTL_LOAD];
+  assign nwt_acc_s42   = nwt_ctl_line[(NWT_TERM_STAGE-1)*NWT_CTL_W+NWT_CTL_ACC];
+  assign nwt_last_s44  = nwt_ctl_line[(NWT_HOLD_STAGE-1)*NWT_CTL_W+NWT_CTL_LAST];
+  assign nwt_final_s44 = nwt_ctl_line[(NWT_HOLD_STAGE-1)*NWT_CTL_W+NWT_CTL_FINAL];
 
   // ---------------------------------------------------------------------------
   // Capture words and inverse gain
@@ -295,19 +295,19 @@ module vl_nwt_gram #(
   // Error line to the tap stage
   // ---------------------------------------------------------------------------
   reg  [NWT_ERR_LEN*NWT_IQ_W-1:0] nwt_e_line;
-  wire [            NWT_IQ_W-1:0] nwt_e_s31;
+  wire [            NWT_IQ_W-1:0] nwt_e_s39;
 
   always @(posedge clk) begin
     nwt_e_line <= {nwt_e_line[(NWT_ERR_LEN-1)*NWT_IQ_W-1:0], nwt_e_s6};
   end
 
-  assign nwt_e_s31 = nwt_e_line[(NWT_ERR_LEN-1)*NWT_IQ_W+:NWT_IQ_W];
+  assign nwt_e_s39 = nwt_e_line[(NWT_ERR_LEN-1)*NWT_IQ_W+:NWT_IQ_W];
 
   // ---------------------------------------------------------------------------
   // Basis terms and memory taps
   // ---------------------------------------------------------------------------
-  wire [NWT_BASIS_W-1:0] nwt_basis_s30;
-  reg  [ NWT_TAPS_W-1:0] nwt_tap_s31;
+  wire [NWT_BASIS_W-1:0] nwt_basis_s38;
+  reg  [ NWT_TAPS_W-1:0] nwt_tap_s39;
 
   vl_basis #(
       .DPD_ORDER(DPD_ORDER)
@@ -315,7 +315,7 @@ module vl_nwt_gram #(
       .clk       (clk),
       .basis_in_i(nwt_u_s2[VL_SAMPLE_W-1:0]),
       .basis_in_q(nwt_u_s2[NWT_IQ_W-1:VL_SAMPLE_W]),
-      .basis_out (nwt_basis_s30)
+      .basis_out (nwt_basis_s38)
   );
 
   // Every pass starts with eight samples that are not accumulated, so the
@@ -323,11 +323,11 @@ module vl_nwt_gram #(
   generate
     if (DPD_MEMORY == 1) begin : g_tap_one
       always @(posedge clk) begin
-        nwt_tap_s31 <= nwt_basis_s30;
+        nwt_tap_s39 <= nwt_basis_s38;
       end
     end else begin : g_tap_line
       always @(posedge clk) begin
-        nwt_tap_s31 <= {nwt_tap_s31[(DPD_MEMORY-1)*NWT_BASIS_W-1:0], nwt_basis_s30};
+        nwt_tap_s39 <= {nwt_tap_s39[(DPD_MEMORY-1)*NWT_BASIS_W-1:0], nwt_basis_s38};
       end
     end
   endgenerate
@@ -335,7 +335,7 @@ module vl_nwt_gram #(
   // ---------------------------------------------------------------------------
   // Columns, p = (k-1)*M + m, error last
   // ---------------------------------------------------------------------------
-  wire [NWT_SEL_SPAN*NWT_IQ_W-1:0] nwt_col_s31;
+  wire [NWT_SEL_SPAN*NWT_IQ_W-1:0] nwt_col_s39;
 
   genvar order;
   genvar mem;
@@ -345,18 +345,18 @@ module vl_nwt_gram #(
         localparam integer COL = order * DPD_MEMORY + mem;
         localparam integer TAP = mem * DPD_ORDER + order;
 
-        assign nwt_col_s31[COL*NWT_IQ_W+:NWT_IQ_W] = nwt_tap_s31[TAP*NWT_IQ_W+:NWT_IQ_W];
+        assign nwt_col_s39[COL*NWT_IQ_W+:NWT_IQ_W] = nwt_tap_s39[TAP*NWT_IQ_W+:NWT_IQ_W];
       end
     end
   endgenerate
 
-  assign nwt_col_s31[NWT_COLS*NWT_IQ_W+:NWT_IQ_W] = nwt_e_s31;
+  assign nwt_col_s39[NWT_COLS*NWT_IQ_W+:NWT_IQ_W] = nwt_e_s39;
 
   // Select codes past the error column read zero, so every mux input is
   // defined.
   generate
     if (NWT_COLS + 1 < NWT_SEL_SPAN) begin : g_col_pad
-      assign nwt_col_s31[NWT_SEL_SPAN*NWT_IQ_W-1:(NWT_COLS+1)*NWT_IQ_W] = {
+      assign nwt_col_s39[NWT_SEL_SPAN*NWT_IQ_W-1:(NWT_COLS+1)*NWT_IQ_W] = {
         ((NWT_SEL_SPAN - NWT_COLS - 1) * NWT_IQ_W) {1'b0}
       };
     end
@@ -420,7 +420,7 @@ module vl_nwt_gram #(
       end else begin
         nwt_walk_q <= nwt_walk_q + 1'b1;
       end
-    end else if (nwt_first_s31) begin
+    end else if (nwt_first_s39) begin
       nwt_walk_left <= NWT_ALL_SLOTS;
     end
   end
@@ -436,7 +436,7 @@ module vl_nwt_gram #(
         nwt_shadow_a <= {nwt_walk_a, nwt_shadow_a[NWT_SELS_W-1:NWT_SEL_W]};
         nwt_shadow_b <= {nwt_walk_b, nwt_shadow_b[NWT_SELS_W-1:NWT_SEL_W]};
       end
-      if (nwt_first_s31) begin
+      if (nwt_first_s39) begin
         nwt_sel_a <= nwt_shadow_a;
         nwt_sel_b <= nwt_shadow_b;
       end
@@ -455,14 +455,14 @@ module vl_nwt_gram #(
       wire        [  NWT_SEL_W-1:0] nwt_mac_sel_a;
       wire        [  NWT_SEL_W-1:0] nwt_mac_sel_b;
 
-      reg         [   NWT_IQ_W-1:0] nwt_a_s32;
-      reg         [   NWT_IQ_W-1:0] nwt_b_s32;
-      reg signed  [ NWT_PROD_W-1:0] nwt_rr_s33;
-      reg signed  [ NWT_PROD_W-1:0] nwt_ii_s33;
-      reg signed  [ NWT_PROD_W-1:0] nwt_ri_s33;
-      reg signed  [ NWT_PROD_W-1:0] nwt_ir_s33;
-      reg         [ NWT_TERM_W-1:0] nwt_term_re_s34;
-      reg         [ NWT_TERM_W-1:0] nwt_term_im_s34;
+      reg         [   NWT_IQ_W-1:0] nwt_a_s40;
+      reg         [   NWT_IQ_W-1:0] nwt_b_s40;
+      reg signed  [ NWT_PROD_W-1:0] nwt_rr_s41;
+      reg signed  [ NWT_PROD_W-1:0] nwt_ii_s41;
+      reg signed  [ NWT_PROD_W-1:0] nwt_ri_s41;
+      reg signed  [ NWT_PROD_W-1:0] nwt_ir_s41;
+      reg         [ NWT_TERM_W-1:0] nwt_term_re_s42;
+      reg         [ NWT_TERM_W-1:0] nwt_term_im_s42;
 
       wire signed [VL_SAMPLE_W-1:0] nwt_a_re;
       wire signed [VL_SAMPLE_W-1:0] nwt_a_im;
@@ -477,37 +477,37 @@ module vl_nwt_gram #(
       assign nwt_mac_sel_b = nwt_sel_b[slot*NWT_SEL_W+:NWT_SEL_W];
 
       always @(posedge clk) begin
-        nwt_a_s32 <= nwt_col_s31[nwt_mac_sel_a*NWT_IQ_W+:NWT_IQ_W];
-        nwt_b_s32 <= nwt_col_s31[nwt_mac_sel_b*NWT_IQ_W+:NWT_IQ_W];
+        nwt_a_s40 <= nwt_col_s39[nwt_mac_sel_a*NWT_IQ_W+:NWT_IQ_W];
+        nwt_b_s40 <= nwt_col_s39[nwt_mac_sel_b*NWT_IQ_W+:NWT_IQ_W];
       end
 
-      assign nwt_a_re = $signed(nwt_a_s32[VL_SAMPLE_W-1:0]);
-      assign nwt_a_im = $signed(nwt_a_s32[NWT_IQ_W-1:VL_SAMPLE_W]);
-      assign nwt_b_re = $signed(nwt_b_s32[VL_SAMPLE_W-1:0]);
-      assign nwt_b_im = $signed(nwt_b_s32[NWT_IQ_W-1:VL_SAMPLE_W]);
+      assign nwt_a_re = $signed(nwt_a_s40[VL_SAMPLE_W-1:0]);
+      assign nwt_a_im = $signed(nwt_a_s40[NWT_IQ_W-1:VL_SAMPLE_W]);
+      assign nwt_b_re = $signed(nwt_b_s40[VL_SAMPLE_W-1:0]);
+      assign nwt_b_im = $signed(nwt_b_s40[NWT_IQ_W-1:VL_SAMPLE_W]);
 
       always @(posedge clk) begin
-        nwt_rr_s33 <= nwt_a_re * nwt_b_re;
-        nwt_ii_s33 <= nwt_a_im * nwt_b_im;
-        nwt_ri_s33 <= nwt_a_re * nwt_b_im;
-        nwt_ir_s33 <= nwt_a_im * nwt_b_re;
+        nwt_rr_s41 <= nwt_a_re * nwt_b_re;
+        nwt_ii_s41 <= nwt_a_im * nwt_b_im;
+        nwt_ri_s41 <= nwt_a_re * nwt_b_im;
+        nwt_ir_s41 <= nwt_a_im * nwt_b_re;
       end
 
-      assign nwt_rr_wide = {nwt_rr_s33[NWT_PROD_W-1], nwt_rr_s33};
-      assign nwt_ii_wide = {nwt_ii_s33[NWT_PROD_W-1], nwt_ii_s33};
-      assign nwt_ri_wide = {nwt_ri_s33[NWT_PROD_W-1], nwt_ri_s33};
-      assign nwt_ir_wide = {nwt_ir_s33[NWT_PROD_W-1], nwt_ir_s33};
+      assign nwt_rr_wide = {nwt_rr_s41[NWT_PROD_W-1], nwt_rr_s41};
+      assign nwt_ii_wide = {nwt_ii_s41[NWT_PROD_W-1], nwt_ii_s41};
+      assign nwt_ri_wide = {nwt_ri_s41[NWT_PROD_W-1], nwt_ri_s41};
+      assign nwt_ir_wide = {nwt_ir_s41[NWT_PROD_W-1], nwt_ir_s41};
 
       always @(posedge clk) begin
-        nwt_term_re_s34 <= nwt_rr_wide + nwt_ii_wide;
-        nwt_term_im_s34 <= nwt_ri_wide - nwt_ir_wide;
+        nwt_term_re_s42 <= nwt_rr_wide + nwt_ii_wide;
+        nwt_term_im_s42 <= nwt_ri_wide - nwt_ir_wide;
       end
 
       // Each 48-bit sum is kept as two 24-bit halves. The low half's carry
       // enters the high half one cycle later, and the idle cycle after the
       // last sample of a pass folds the final carry in.
       for (part = 0; part < 2; part = part + 1) begin : g_part
-        wire [NWT_TERM_W-1:0] nwt_term_s34;
+        wire [NWT_TERM_W-1:0] nwt_term_s42;
         wire [NWT_HALF_W-1:0] nwt_term_lo;
         wire [NWT_HALF_W-1:0] nwt_term_hi;
         wire [NWT_HALF_W-1:0] nwt_lo_base;
@@ -519,20 +519,20 @@ module vl_nwt_gram #(
         reg  [NWT_HALF_W-1:0] nwt_sum_hi;
         reg                   nwt_sum_carry;
 
-        assign nwt_term_s34 = (part == 0) ? nwt_term_re_s34 : nwt_term_im_s34;
-        assign nwt_term_lo = nwt_term_s34[NWT_HALF_W-1:0];
+        assign nwt_term_s42 = (part == 0) ? nwt_term_re_s42 : nwt_term_im_s42;
+        assign nwt_term_lo = nwt_term_s42[NWT_HALF_W-1:0];
         assign nwt_term_hi = {
-          {(NWT_HALF_W - NWT_TERM_HI_W) {nwt_term_s34[NWT_TERM_W-1]}},
-          nwt_term_s34[NWT_TERM_W-1:NWT_HALF_W]
+          {(NWT_HALF_W - NWT_TERM_HI_W) {nwt_term_s42[NWT_TERM_W-1]}},
+          nwt_term_s42[NWT_TERM_W-1:NWT_HALF_W]
         };
-        assign nwt_lo_base = nwt_load_s34 ? {NWT_HALF_W{1'b0}} : nwt_sum_lo;
-        assign nwt_hi_base = nwt_load_s34 ? {NWT_HALF_W{1'b0}} : nwt_sum_hi;
-        assign nwt_hi_add = nwt_acc_s34 ? nwt_term_hi : {NWT_HALF_W{1'b0}};
-        assign nwt_carry_in = !nwt_load_s34 && nwt_sum_carry;
+        assign nwt_lo_base = nwt_load_s42 ? {NWT_HALF_W{1'b0}} : nwt_sum_lo;
+        assign nwt_hi_base = nwt_load_s42 ? {NWT_HALF_W{1'b0}} : nwt_sum_hi;
+        assign nwt_hi_add = nwt_acc_s42 ? nwt_term_hi : {NWT_HALF_W{1'b0}};
+        assign nwt_carry_in = !nwt_load_s42 && nwt_sum_carry;
 
         always @(posedge clk) begin
           nwt_sum_hi <= nwt_hi_base + nwt_hi_add + {{(NWT_HALF_W - 1) {1'b0}}, nwt_carry_in};
-          if (nwt_acc_s34) begin
+          if (nwt_acc_s42) begin
             {nwt_sum_carry, nwt_sum_lo} <= {1'b0, nwt_lo_base} + {1'b0, nwt_term_lo};
           end else begin
             nwt_sum_carry <= 1'b0;
@@ -563,7 +563,7 @@ module vl_nwt_gram #(
   assign nwt_wb_grad_entry = nwt_wb_entry - NWT_TRI_END;
 
   always @(posedge clk) begin
-    if (nwt_last_s36) begin
+    if (nwt_last_s44) begin
       nwt_hold <= nwt_sums;
     end else if (nwt_wb_step) begin
       nwt_hold <= {{NWT_ENTRY_DATA_W{1'b0}}, nwt_hold[NWT_HOLD_W-1:NWT_ENTRY_DATA_W]};
@@ -582,9 +582,9 @@ module vl_nwt_gram #(
         nwt_wb_left  <= {NWT_SLOT_W{1'b0}};
         nwt_wb_entry <= {NWT_ENTRY_W{1'b0}};
         nwt_wb_final <= 1'b0;
-      end else if (nwt_last_s36) begin
+      end else if (nwt_last_s44) begin
         nwt_wb_left  <= NWT_ALL_SLOTS;
-        nwt_wb_final <= nwt_final_s36;
+        nwt_wb_final <= nwt_final_s44;
       end else if (nwt_wb_step) begin
         nwt_wb_left <= nwt_wb_left - 1'b1;
         if (nwt_wb_live) begin

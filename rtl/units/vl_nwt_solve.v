@@ -38,17 +38,17 @@ module vl_nwt_solve #(
   // ---------------------------------------------------------------------------
   // Every RAM and Gram output is registered once more before it enters an
   // operator, so the datapath takes its operands at stage 2. The result
-  // reaches write-back at stage 30 and a base read is issued at stage 22.
-  localparam integer SOLVE_WB_STAGE = 3 + 3 * VL_FP_MUL_LAT + 2 * VL_FP_ADD_LAT;  // 30
-  localparam integer SOLVE_BASE_STAGE = SOLVE_WB_STAGE - VL_FP_ADD_LAT - 2;  // 22
-  localparam integer SOLVE_RECIP_STAGE = 2 + VL_FP_RECIP_LAT;  // 22
-  localparam integer SOLVE_ROOT_STAGE = 2 + VL_FP_RSQRT_LAT;  // 30
+  // reaches write-back at stage 33 and a base read is issued at stage 25.
+  localparam integer SOLVE_WB_STAGE = 3 + 3 * VL_FP_MUL_LAT + 2 * VL_FP_ADD_LAT;  // 33
+  localparam integer SOLVE_BASE_STAGE = SOLVE_WB_STAGE - VL_FP_ADD_LAT - 2;  // 25
+  localparam integer SOLVE_RECIP_STAGE = 2 + VL_FP_RECIP_LAT;  // 25
+  localparam integer SOLVE_ROOT_STAGE = 2 + VL_FP_RSQRT_LAT;  // 33
 
   // A pass that updates every accumulator entry must not read an entry
   // before the previous pass has written it back. A pass whose scalar is
   // an entry finished by the pass before waits for that write-back.
   localparam integer SOLVE_ACC_GAP = SOLVE_WB_STAGE - SOLVE_BASE_STAGE + 1;  // 9
-  localparam integer SOLVE_CHAIN_GAP = SOLVE_WB_STAGE + 1;  // 31
+  localparam integer SOLVE_CHAIN_GAP = SOLVE_WB_STAGE + 1;  // 34
 
   // ---------------------------------------------------------------------------
   // Sizes and constants
@@ -257,26 +257,26 @@ module vl_nwt_solve #(
   assign solve_pipe_empty = !solve_valid_s0 && !(|solve_main_line) && !(|solve_side_line);
 
   // Stage taps
-  wire solve_main_s22 = solve_main_line[SOLVE_BASE_STAGE-1];
-  wire solve_main_s30 = solve_main_line[SOLVE_WB_STAGE-1];
+  wire solve_main_s25 = solve_main_line[SOLVE_BASE_STAGE-1];
+  wire solve_main_s33 = solve_main_line[SOLVE_WB_STAGE-1];
   wire solve_side_s1 = solve_side_line[0];
   wire solve_side_s2 = solve_side_line[1];
-  wire solve_recip_valid_s22 = solve_side_line[SOLVE_RECIP_STAGE-1];
-  wire solve_root_valid_s30 = solve_side_line[SOLVE_ROOT_STAGE-1];
+  wire solve_recip_valid_s25 = solve_side_line[SOLVE_RECIP_STAGE-1];
+  wire solve_root_valid_s33 = solve_side_line[SOLVE_ROOT_STAGE-1];
   wire [SOLVE_IDX_W-1:0] solve_index_s1 = solve_index_line[0+:SOLVE_IDX_W];
-  wire [SOLVE_IDX_W-1:0] solve_index_s22 =
+  wire [SOLVE_IDX_W-1:0] solve_index_s25 =
       solve_index_line[(SOLVE_BASE_STAGE-1)*SOLVE_IDX_W+:SOLVE_IDX_W];
-  wire [SOLVE_IDX_W-1:0] solve_index_s30 =
+  wire [SOLVE_IDX_W-1:0] solve_index_s33 =
       solve_index_line[(SOLVE_WB_STAGE-1)*SOLVE_IDX_W+:SOLVE_IDX_W];
-  wire [SOLVE_IDX_W-1:0] solve_root_index_s30 =
+  wire [SOLVE_IDX_W-1:0] solve_root_index_s33 =
       solve_index_line[(SOLVE_ROOT_STAGE-1)*SOLVE_IDX_W+:SOLVE_IDX_W];
-  wire [SOLVE_AW-1:0] solve_addr_s30 = solve_addr_line[(SOLVE_WB_STAGE-1)*SOLVE_AW+:SOLVE_AW];
+  wire [SOLVE_AW-1:0] solve_addr_s33 = solve_addr_line[(SOLVE_WB_STAGE-1)*SOLVE_AW+:SOLVE_AW];
   wire [SOLVE_FLAG_W-1:0] solve_flags_s1 = solve_flag_line[0+:SOLVE_FLAG_W];
-  wire [SOLVE_FLAG_W-1:0] solve_flags_s22 =
+  wire [SOLVE_FLAG_W-1:0] solve_flags_s25 =
       solve_flag_line[(SOLVE_BASE_STAGE-1)*SOLVE_FLAG_W+:SOLVE_FLAG_W];
-  wire [SOLVE_FLAG_W-1:0] solve_flags_s23 =
+  wire [SOLVE_FLAG_W-1:0] solve_flags_s26 =
       solve_flag_line[SOLVE_BASE_STAGE*SOLVE_FLAG_W+:SOLVE_FLAG_W];
-  wire [SOLVE_FLAG_W-1:0] solve_flags_s30 =
+  wire [SOLVE_FLAG_W-1:0] solve_flags_s33 =
       solve_flag_line[(SOLVE_WB_STAGE-1)*SOLVE_FLAG_W+:SOLVE_FLAG_W];
 
   // The conjugate travels only to stage 1
@@ -298,13 +298,13 @@ module vl_nwt_solve #(
   // ---------------------------------------------------------------------------
   // Write-back decode
   // ---------------------------------------------------------------------------
-  wire [SOLVE_CPX_W-1:0] solve_result_s30;
-  wire solve_final_s30 = solve_flags_s30[FL_FINAL];
-  wire solve_wr_mat = solve_main_s30 & solve_w_mat;
-  wire solve_wr_acc = solve_main_s30 & solve_w_acc;
-  wire solve_wr_rhs = solve_main_s30 & solve_w_rhs;
-  wire solve_wr_sol = solve_main_s30 & solve_final_s30 & !solve_w_final_aux;
-  wire solve_wr_aux = solve_main_s30 & (solve_w_aux | (solve_final_s30 & solve_w_final_aux));
+  wire [SOLVE_CPX_W-1:0] solve_result_s33;
+  wire solve_final_s33 = solve_flags_s33[FL_FINAL];
+  wire solve_wr_mat = solve_main_s33 & solve_w_mat;
+  wire solve_wr_acc = solve_main_s33 & solve_w_acc;
+  wire solve_wr_rhs = solve_main_s33 & solve_w_rhs;
+  wire solve_wr_sol = solve_main_s33 & solve_final_s33 & !solve_w_final_aux;
+  wire solve_wr_aux = solve_main_s33 & (solve_w_aux | (solve_final_s33 & solve_w_final_aux));
 
   // ---------------------------------------------------------------------------
   // Matrix RAM, S then the factor U = L^H, packed upper triangle
@@ -319,8 +319,8 @@ module vl_nwt_solve #(
       .clk  (clk),
       .en   ((solve_main_s0 & solve_x_mat) | solve_wr_mat),
       .we   (solve_wr_mat),
-      .addr (solve_wr_mat ? solve_addr_s30 : solve_addr_s0),
-      .wdata(solve_result_s30),
+      .addr (solve_wr_mat ? solve_addr_s33 : solve_addr_s0),
+      .wdata(solve_result_s33),
       .rdata(solve_mat_rdata_s1)
   );
 
@@ -341,7 +341,7 @@ module vl_nwt_solve #(
   wire [    VL_FP_W-1:0] solve_scale_wr_data;
   reg  [    VL_FP_W-1:0] solve_piv_d;
   reg  [SOLVE_IDX_W-1:0] solve_piv_index;
-  wire [    VL_FP_W-1:0] solve_recip_s22;
+  wire [    VL_FP_W-1:0] solve_recip_s25;
 
   vl_ram_1r1w #(
       .DEPTH (NUM_COLS),
@@ -350,11 +350,11 @@ module vl_nwt_solve #(
   ) u_acc (
       .clk(clk),
       .wr_en(solve_wr_acc),
-      .wr_addr(solve_index_s30),
-      .wr_data(solve_result_s30),
+      .wr_addr(solve_index_s33),
+      .wr_data(solve_result_s33),
       .rd_en  ((solve_valid_s0 & (solve_x_acc | solve_side_pivot | solve_side_out)) |
-               (solve_main_s22 & solve_b_acc)),
-      .rd_addr(solve_b_acc ? solve_index_s22 : solve_vector_s0),
+               (solve_main_s25 & solve_b_acc)),
+      .rd_addr(solve_b_acc ? solve_index_s25 : solve_vector_s0),
       .rd_data(solve_acc_rdata)
   );
 
@@ -365,10 +365,10 @@ module vl_nwt_solve #(
   ) u_rhs (
       .clk    (clk),
       .wr_en  (solve_wr_rhs),
-      .wr_addr(solve_index_s30),
-      .wr_data(solve_result_s30),
-      .rd_en  ((solve_main_s0 & solve_x_rhs) | (solve_main_s22 & solve_flags_s22[FL_RHS])),
-      .rd_addr(solve_x_rhs ? solve_vector_s0 : solve_index_s22),
+      .wr_addr(solve_index_s33),
+      .wr_data(solve_result_s33),
+      .rd_en  ((solve_main_s0 & solve_x_rhs) | (solve_main_s25 & solve_flags_s25[FL_RHS])),
+      .rd_addr(solve_x_rhs ? solve_vector_s0 : solve_index_s25),
       .rd_data(solve_rhs_rdata)
   );
 
@@ -379,10 +379,10 @@ module vl_nwt_solve #(
   ) u_sol (
       .clk    (clk),
       .wr_en  (solve_wr_sol),
-      .wr_addr(solve_index_s30),
-      .wr_data(solve_result_s30),
-      .rd_en  ((solve_main_s0 & (solve_x_sol | solve_y_sol)) | (solve_main_s22 & solve_b_sol)),
-      .rd_addr(solve_b_sol ? solve_index_s22 : solve_vector_s0),
+      .wr_addr(solve_index_s33),
+      .wr_data(solve_result_s33),
+      .rd_en  ((solve_main_s0 & (solve_x_sol | solve_y_sol)) | (solve_main_s25 & solve_b_sol)),
+      .rd_addr(solve_b_sol ? solve_index_s25 : solve_vector_s0),
       .rd_data(solve_sol_rdata)
   );
 
@@ -393,8 +393,8 @@ module vl_nwt_solve #(
   ) u_aux (
       .clk    (clk),
       .wr_en  (solve_wr_aux),
-      .wr_addr(solve_index_s30),
-      .wr_data(solve_result_s30),
+      .wr_addr(solve_index_s33),
+      .wr_data(solve_result_s33),
       .rd_en  (solve_main_s0 & (solve_x_aux | solve_y_aux)),
       .rd_addr(solve_vector_s0),
       .rd_data(solve_aux_rdata)
@@ -420,9 +420,9 @@ module vl_nwt_solve #(
       .ADDR_W(SOLVE_IDX_W)
   ) u_pivot (
       .clk    (clk),
-      .wr_en  (solve_recip_valid_s22 & solve_side_pivot),
+      .wr_en  (solve_recip_valid_s25 & solve_side_pivot),
       .wr_addr(solve_piv_index),
-      .wr_data({solve_recip_s22, solve_piv_d}),
+      .wr_data({solve_recip_s25, solve_piv_d}),
       .rd_en  (solve_main_s0 & (solve_y_pivot | solve_y_inverse)),
       .rd_addr(solve_index_s0),
       .rd_data(solve_pivot_rdata_s1)
@@ -473,17 +473,17 @@ module vl_nwt_solve #(
   end
 
   // ---------------------------------------------------------------------------
-  // Base select, stage 23
+  // Base select, stage 26
   // ---------------------------------------------------------------------------
-  reg [SOLVE_CPX_W-1:0] solve_base_s23;
+  reg [SOLVE_CPX_W-1:0] solve_base_s26;
 
   always @* begin
-    solve_base_s23 = {SOLVE_CPX_W{1'b0}};
-    if (solve_b_acc) solve_base_s23 = solve_acc_rdata;
-    if (solve_b_sol) solve_base_s23 = solve_sol_rdata;
-    if (solve_flags_s23[FL_RHS]) solve_base_s23 = solve_rhs_rdata;
-    if (solve_flags_s23[FL_LAMBDA]) solve_base_s23 = {SOLVE_FP_ZERO, solve_lambda_hold};
-    if (solve_flags_s23[FL_COPY]) solve_base_s23 = {SOLVE_CPX_W{1'b0}};
+    solve_base_s26 = {SOLVE_CPX_W{1'b0}};
+    if (solve_b_acc) solve_base_s26 = solve_acc_rdata;
+    if (solve_b_sol) solve_base_s26 = solve_sol_rdata;
+    if (solve_flags_s26[FL_RHS]) solve_base_s26 = solve_rhs_rdata;
+    if (solve_flags_s26[FL_LAMBDA]) solve_base_s26 = {SOLVE_FP_ZERO, solve_lambda_hold};
+    if (solve_flags_s26[FL_COPY]) solve_base_s26 = {SOLVE_CPX_W{1'b0}};
   end
 
   // ---------------------------------------------------------------------------
@@ -499,9 +499,9 @@ module vl_nwt_solve #(
       .solve_scale_a_s1(solve_scale_rdata_s1),
       .solve_scale_b_s1(solve_row_scale),
       .solve_y_s1      (solve_y_s1),
-      .solve_base_s23  (solve_base_s23),
-      .solve_sub_s23   (solve_flags_s23[FL_SUB]),
-      .solve_result_s30(solve_result_s30)
+      .solve_base_s26  (solve_base_s26),
+      .solve_sub_s26   (solve_flags_s26[FL_SUB]),
+      .solve_result_s33(solve_result_s33)
   );
 
   // ---------------------------------------------------------------------------
@@ -510,7 +510,7 @@ module vl_nwt_solve #(
   reg [SOLVE_MAG_W-1:0] solve_diag_max;
   reg [SOLVE_MAG_W-1:0] solve_floor;
   wire [SOLVE_EXP_W-1:0] solve_max_exp = solve_diag_max[SOLVE_EXP_RE+:SOLVE_EXP_W];
-  wire solve_scan_wr = solve_main_s30 & solve_w_scale;
+  wire solve_scan_wr = solve_main_s33 & solve_w_scale;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -519,9 +519,9 @@ module vl_nwt_solve #(
     end else begin
       if (solve_start && !solve_busy) begin
         solve_diag_max <= SOLVE_MAG_ZERO;
-      end else if (solve_scan_wr && !solve_result_s30[SOLVE_MAG_W] &&
-                   (solve_result_s30[0+:SOLVE_MAG_W] > solve_diag_max)) begin
-        solve_diag_max <= solve_result_s30[0+:SOLVE_MAG_W];
+      end else if (solve_scan_wr && !solve_result_s33[SOLVE_MAG_W] &&
+                   (solve_result_s33[0+:SOLVE_MAG_W] > solve_diag_max)) begin
+        solve_diag_max <= solve_result_s33[0+:SOLVE_MAG_W];
       end
       if (solve_max_exp > SOLVE_FLOOR_SHIFT) begin
         solve_floor <= {solve_max_exp - SOLVE_FLOOR_SHIFT, solve_diag_max[0+:SOLVE_MANT_W]};
@@ -537,9 +537,9 @@ module vl_nwt_solve #(
   reg  [         VL_FP_W-1:0] solve_root_in_s2;
   reg                         solve_root_mask_s3;
   reg  [SOLVE_ROOT_STAGE-4:0] solve_root_mask_line;
-  wire [         VL_FP_W-1:0] solve_root_s30;
-  wire                        solve_root_mask_s30 = solve_root_mask_line[SOLVE_ROOT_STAGE-4];
-  wire                        solve_root_wr = solve_root_valid_s30 & solve_side_root;
+  wire [         VL_FP_W-1:0] solve_root_s33;
+  wire                        solve_root_mask_s33 = solve_root_mask_line[SOLVE_ROOT_STAGE-4];
+  wire                        solve_root_wr = solve_root_valid_s33 & solve_side_root;
 
   // A negative diagonal entry is below the floor as well
   always @(posedge clk) begin
@@ -552,13 +552,13 @@ module vl_nwt_solve #(
   vl_fp_rsqrt u_rsqrt (
       .clk (clk),
       .fp_a(solve_root_in_s2),
-      .fp_y(solve_root_s30)
+      .fp_y(solve_root_s33)
   );
 
   assign solve_scale_wr = solve_scan_wr | solve_root_wr;
-  assign solve_scale_wr_index = solve_root_wr ? solve_root_index_s30 : solve_index_s30;
-  assign solve_scale_wr_data = !solve_root_wr ? solve_result_s30[0+:VL_FP_W] :
-                               solve_root_mask_s30 ? SOLVE_FP_ZERO : solve_root_s30;
+  assign solve_scale_wr_index = solve_root_wr ? solve_root_index_s33 : solve_index_s33;
+  assign solve_scale_wr_data = !solve_root_wr ? solve_result_s33[0+:VL_FP_W] :
+                               solve_root_mask_s33 ? SOLVE_FP_ZERO : solve_root_s33;
 
   // ---------------------------------------------------------------------------
   // Pivot and its reciprocal
@@ -590,8 +590,8 @@ module vl_nwt_solve #(
       if (solve_side_s2 && solve_side_pivot) begin
         solve_piv_d <= solve_piv_s2;
       end
-      if (solve_recip_valid_s22 && solve_side_pivot) begin
-        solve_recip_hold <= solve_recip_s22;
+      if (solve_recip_valid_s25 && solve_side_pivot) begin
+        solve_recip_hold <= solve_recip_s25;
       end
     end
   end
@@ -602,25 +602,25 @@ module vl_nwt_solve #(
   vl_fp_recip u_recip (
       .clk (clk),
       .fp_a(solve_piv_s2),
-      .fp_y(solve_recip_s22)
+      .fp_y(solve_recip_s25)
   );
 
   // ---------------------------------------------------------------------------
   // Failure
   // ---------------------------------------------------------------------------
-  wire solve_bad_result = solve_main_s30 & (solve_is_max_exp(
-      solve_result_s30[SOLVE_EXP_RE+:SOLVE_EXP_W]
+  wire solve_bad_result = solve_main_s33 & (solve_is_max_exp(
+      solve_result_s33[SOLVE_EXP_RE+:SOLVE_EXP_W]
   ) | solve_is_max_exp(
-      solve_result_s30[SOLVE_EXP_IM+:SOLVE_EXP_W]
+      solve_result_s33[SOLVE_EXP_IM+:SOLVE_EXP_W]
   ));
-  wire solve_bad_root = solve_root_wr & !solve_root_mask_s30 & solve_is_max_exp(
-      solve_root_s30[SOLVE_EXP_RE+:SOLVE_EXP_W]
+  wire solve_bad_root = solve_root_wr & !solve_root_mask_s33 & solve_is_max_exp(
+      solve_root_s33[SOLVE_EXP_RE+:SOLVE_EXP_W]
   );
   wire solve_bad_pivot = solve_side_s2 & solve_side_pivot & (solve_piv_low_s2 | solve_is_max_exp(
       solve_piv_s2[SOLVE_EXP_RE+:SOLVE_EXP_W]
   ));
-  wire solve_bad_recip = solve_recip_valid_s22 & solve_side_pivot & solve_is_max_exp(
-      solve_recip_s22[SOLVE_EXP_RE+:SOLVE_EXP_W]
+  wire solve_bad_recip = solve_recip_valid_s25 & solve_side_pivot & solve_is_max_exp(
+      solve_recip_s25[SOLVE_EXP_RE+:SOLVE_EXP_W]
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -14,12 +14,12 @@ module vl_nwt_solve_dp (
     input wire [31:0] solve_scale_b_s1,
     input wire [63:0] solve_y_s1,
 
-    // base and sign, stage 23
-    input wire [63:0] solve_base_s23,
-    input wire        solve_sub_s23,
+    // base and sign, stage 26
+    input wire [63:0] solve_base_s26,
+    input wire        solve_sub_s26,
 
-    // result, stage 30
-    output wire [63:0] solve_result_s30
+    // result, stage 33
+    output wire [63:0] solve_result_s33
 );
 
   `include "vl_defs.vh"
@@ -29,8 +29,8 @@ module vl_nwt_solve_dp (
   // ---------------------------------------------------------------------------
   localparam integer DP_REG_STAGE = 2;
   localparam integer DP_CVT_STAGE = DP_REG_STAGE + VL_FP_CVT_LAT;  // 5
-  localparam integer DP_SCALE_STAGE = DP_REG_STAGE + VL_FP_MUL_LAT;  // 7
-  localparam integer DP_PROD_STAGE = DP_SCALE_STAGE + 1 + VL_FP_MUL_LAT;  // 13
+  localparam integer DP_SCALE_STAGE = DP_REG_STAGE + VL_FP_MUL_LAT;  // 8
+  localparam integer DP_PROD_STAGE = DP_SCALE_STAGE + 1 + VL_FP_MUL_LAT;  // 15
 
   localparam integer DP_FP_LEN = DP_CVT_STAGE - DP_REG_STAGE;
   localparam integer DP_X_LEN = DP_SCALE_STAGE - DP_CVT_STAGE;
@@ -68,8 +68,8 @@ module vl_nwt_solve_dp (
   reg  [DP_CTL_LEN-1:0] dp_use_scale_line;
 
   wire                  dp_use_int_s5;
-  wire                  dp_conj_s7;
-  wire                  dp_use_scale_s7;
+  wire                  dp_conj_s8;
+  wire                  dp_use_scale_s8;
 
   always @(posedge clk) begin
     dp_use_int_line <= {dp_use_int_line[DP_CTL_LEN-2:0], solve_use_int_s1};
@@ -78,8 +78,8 @@ module vl_nwt_solve_dp (
   end
 
   assign dp_use_int_s5 = dp_use_int_line[DP_CVT_STAGE-DP_REG_STAGE];
-  assign dp_conj_s7    = dp_conj_line[DP_CTL_LEN-1];
-  assign dp_use_scale_s7 = dp_use_scale_line[DP_CTL_LEN-1];
+  assign dp_conj_s8    = dp_conj_line[DP_CTL_LEN-1];
+  assign dp_use_scale_s8 = dp_use_scale_line[DP_CTL_LEN-1];
 
   // ---------------------------------------------------------------------------
   // Integer conversion
@@ -106,7 +106,7 @@ module vl_nwt_solve_dp (
   wire [          DP_CPX_W-1:0] dp_fp_s5;
   wire [          DP_CPX_W-1:0] dp_x_s5;
   reg  [ DP_X_LEN*DP_CPX_W-1:0] dp_x_line;
-  wire [          DP_CPX_W-1:0] dp_x_s7;
+  wire [          DP_CPX_W-1:0] dp_x_s8;
 
   always @(posedge clk) begin
     dp_fp_line <= {dp_fp_line[(DP_FP_LEN-1)*DP_CPX_W-1:0], dp_fp_s2};
@@ -115,143 +115,143 @@ module vl_nwt_solve_dp (
 
   assign dp_fp_s5 = dp_fp_line[(DP_FP_LEN-1)*DP_CPX_W+:DP_CPX_W];
   assign dp_x_s5  = dp_use_int_s5 ? {dp_cvt_im_s5, dp_cvt_re_s5} : dp_fp_s5;
-  assign dp_x_s7  = dp_x_line[(DP_X_LEN-1)*DP_CPX_W+:DP_CPX_W];
+  assign dp_x_s8  = dp_x_line[(DP_X_LEN-1)*DP_CPX_W+:DP_CPX_W];
 
   // ---------------------------------------------------------------------------
   // Real scale of X, D[i] D[k] or one
   // ---------------------------------------------------------------------------
   // The residual forms every entry of S again as (D[i] D[k]) R[i][k], rounded
   // as the factored copy was. Folding D into z instead loses accuracy.
-  wire [VL_FP_W-1:0] dp_scale_s7;
-  reg  [VL_FP_W-1:0] dp_x_re_s8;
-  reg  [VL_FP_W-1:0] dp_x_im_s8;
-  reg  [VL_FP_W-1:0] dp_scale_s8;
-  wire [VL_FP_W-1:0] dp_x_re_s13;
-  wire [VL_FP_W-1:0] dp_x_im_s13;
+  wire [VL_FP_W-1:0] dp_scale_s8;
+  reg  [VL_FP_W-1:0] dp_x_re_s9;
+  reg  [VL_FP_W-1:0] dp_x_im_s9;
+  reg  [VL_FP_W-1:0] dp_scale_s9;
+  wire [VL_FP_W-1:0] dp_x_re_s15;
+  wire [VL_FP_W-1:0] dp_x_im_s15;
 
   vl_fp_mul u_mul_scale (
       .clk (clk),
       .fp_a(dp_scale_a_s2),
       .fp_b(dp_scale_b_s2),
-      .fp_y(dp_scale_s7)
+      .fp_y(dp_scale_s8)
   );
 
   always @(posedge clk) begin
-    dp_x_re_s8  <= dp_x_s7[0+:VL_FP_W];
-    dp_x_im_s8  <= {dp_x_s7[DP_CPX_W-1] ^ dp_conj_s7, dp_x_s7[VL_FP_W+:DP_MAG_W]};
-    dp_scale_s8 <= dp_use_scale_s7 ? dp_scale_s7 : DP_ONE;
+    dp_x_re_s9  <= dp_x_s8[0+:VL_FP_W];
+    dp_x_im_s9  <= {dp_x_s8[DP_CPX_W-1] ^ dp_conj_s8, dp_x_s8[VL_FP_W+:DP_MAG_W]};
+    dp_scale_s9 <= dp_use_scale_s8 ? dp_scale_s8 : DP_ONE;
   end
 
   vl_fp_mul u_mul_x_re (
       .clk (clk),
-      .fp_a(dp_x_re_s8),
-      .fp_b(dp_scale_s8),
-      .fp_y(dp_x_re_s13)
+      .fp_a(dp_x_re_s9),
+      .fp_b(dp_scale_s9),
+      .fp_y(dp_x_re_s15)
   );
 
   vl_fp_mul u_mul_x_im (
       .clk (clk),
-      .fp_a(dp_x_im_s8),
-      .fp_b(dp_scale_s8),
-      .fp_y(dp_x_im_s13)
+      .fp_a(dp_x_im_s9),
+      .fp_b(dp_scale_s9),
+      .fp_y(dp_x_im_s15)
   );
 
   // ---------------------------------------------------------------------------
   // Y operand
   // ---------------------------------------------------------------------------
   reg  [DP_Y_LEN*DP_CPX_W-1:0] dp_y_line;
-  wire [          VL_FP_W-1:0] dp_y_re_s13;
-  wire [          VL_FP_W-1:0] dp_y_im_s13;
+  wire [          VL_FP_W-1:0] dp_y_re_s15;
+  wire [          VL_FP_W-1:0] dp_y_im_s15;
 
   always @(posedge clk) begin
     dp_y_line <= {dp_y_line[(DP_Y_LEN-1)*DP_CPX_W-1:0], dp_y_s2};
   end
 
-  assign {dp_y_im_s13, dp_y_re_s13} = dp_y_line[(DP_Y_LEN-1)*DP_CPX_W+:DP_CPX_W];
+  assign {dp_y_im_s15, dp_y_re_s15} = dp_y_line[(DP_Y_LEN-1)*DP_CPX_W+:DP_CPX_W];
 
   // ---------------------------------------------------------------------------
   // Partial products
   // ---------------------------------------------------------------------------
-  wire [VL_FP_W-1:0] dp_rr_s18;
-  wire [VL_FP_W-1:0] dp_ii_s18;
-  wire [VL_FP_W-1:0] dp_ri_s18;
-  wire [VL_FP_W-1:0] dp_ir_s18;
+  wire [VL_FP_W-1:0] dp_rr_s21;
+  wire [VL_FP_W-1:0] dp_ii_s21;
+  wire [VL_FP_W-1:0] dp_ri_s21;
+  wire [VL_FP_W-1:0] dp_ir_s21;
 
   vl_fp_mul u_mul_rr (
       .clk (clk),
-      .fp_a(dp_x_re_s13),
-      .fp_b(dp_y_re_s13),
-      .fp_y(dp_rr_s18)
+      .fp_a(dp_x_re_s15),
+      .fp_b(dp_y_re_s15),
+      .fp_y(dp_rr_s21)
   );
 
   vl_fp_mul u_mul_ii (
       .clk (clk),
-      .fp_a(dp_x_im_s13),
-      .fp_b(dp_y_im_s13),
-      .fp_y(dp_ii_s18)
+      .fp_a(dp_x_im_s15),
+      .fp_b(dp_y_im_s15),
+      .fp_y(dp_ii_s21)
   );
 
   vl_fp_mul u_mul_ri (
       .clk (clk),
-      .fp_a(dp_x_re_s13),
-      .fp_b(dp_y_im_s13),
-      .fp_y(dp_ri_s18)
+      .fp_a(dp_x_re_s15),
+      .fp_b(dp_y_im_s15),
+      .fp_y(dp_ri_s21)
   );
 
   vl_fp_mul u_mul_ir (
       .clk (clk),
-      .fp_a(dp_x_im_s13),
-      .fp_b(dp_y_re_s13),
-      .fp_y(dp_ir_s18)
+      .fp_a(dp_x_im_s15),
+      .fp_b(dp_y_re_s15),
+      .fp_y(dp_ir_s21)
   );
 
   // ---------------------------------------------------------------------------
   // Complex product
   // ---------------------------------------------------------------------------
-  wire [VL_FP_W-1:0] dp_prod_re_s24;
-  wire [VL_FP_W-1:0] dp_prod_im_s24;
+  wire [VL_FP_W-1:0] dp_prod_re_s27;
+  wire [VL_FP_W-1:0] dp_prod_im_s27;
 
   vl_fp_add u_add_prod_re (
       .clk   (clk),
-      .fp_a  (dp_rr_s18),
-      .fp_b  (dp_ii_s18),
+      .fp_a  (dp_rr_s21),
+      .fp_b  (dp_ii_s21),
       .fp_sub(1'b1),
-      .fp_y  (dp_prod_re_s24)
+      .fp_y  (dp_prod_re_s27)
   );
 
   vl_fp_add u_add_prod_im (
       .clk   (clk),
-      .fp_a  (dp_ri_s18),
-      .fp_b  (dp_ir_s18),
+      .fp_a  (dp_ri_s21),
+      .fp_b  (dp_ir_s21),
       .fp_sub(1'b0),
-      .fp_y  (dp_prod_im_s24)
+      .fp_y  (dp_prod_im_s27)
   );
 
   // ---------------------------------------------------------------------------
   // Accumulate onto the base
   // ---------------------------------------------------------------------------
-  reg [DP_CPX_W-1:0] dp_base_s24;
-  reg                dp_sub_s24;
+  reg [DP_CPX_W-1:0] dp_base_s27;
+  reg                dp_sub_s27;
 
   always @(posedge clk) begin
-    dp_base_s24 <= solve_base_s23;
-    dp_sub_s24  <= solve_sub_s23;
+    dp_base_s27 <= solve_base_s26;
+    dp_sub_s27  <= solve_sub_s26;
   end
 
   vl_fp_add u_add_acc_re (
       .clk   (clk),
-      .fp_a  (dp_base_s24[0+:VL_FP_W]),
-      .fp_b  (dp_prod_re_s24),
-      .fp_sub(dp_sub_s24),
-      .fp_y  (solve_result_s30[0+:VL_FP_W])
+      .fp_a  (dp_base_s27[0+:VL_FP_W]),
+      .fp_b  (dp_prod_re_s27),
+      .fp_sub(dp_sub_s27),
+      .fp_y  (solve_result_s33[0+:VL_FP_W])
   );
 
   vl_fp_add u_add_acc_im (
       .clk   (clk),
-      .fp_a  (dp_base_s24[VL_FP_W+:VL_FP_W]),
-      .fp_b  (dp_prod_im_s24),
-      .fp_sub(dp_sub_s24),
-      .fp_y  (solve_result_s30[VL_FP_W+:VL_FP_W])
+      .fp_a  (dp_base_s27[VL_FP_W+:VL_FP_W]),
+      .fp_b  (dp_prod_im_s27),
+      .fp_sub(dp_sub_s27),
+      .fp_y  (solve_result_s33[VL_FP_W+:VL_FP_W])
   );
 
 endmodule
