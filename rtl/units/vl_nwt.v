@@ -56,7 +56,7 @@ module vl_nwt #(
   localparam integer NWT_MEM_W = $clog2(VL_COEF_STRIDE);
   localparam integer NWT_INT_W = 48;  // integer input of the converter
   localparam integer NWT_HALVINGS_W = 4;
-  localparam integer NWT_LOG2_W = 32;  // integer argument of nwt_fp_of
+  localparam integer NWT_LOG2_W = 32;  // integer exponent in nwt_fp_of
   localparam integer NWT_TRI_RAM_AW = $clog2(NWT_TRI);
   localparam integer NWT_COL_RAM_AW = $clog2(NWT_COLS);
 
@@ -65,12 +65,19 @@ module vl_nwt #(
   // ---------------------------------------------------------------------------
   localparam integer NWT_FP_SIG_W = 24;
   localparam integer NWT_FP_EXP_W = 8;
+  localparam integer NWT_BASE_W = NWT_FP_EXP_W + 2;  // biased exponent of bit 0, signed
   localparam integer NWT_FP_BIAS = 127;
   localparam integer NWT_MU_FRAC = 15;  // ADP_CFG.MU is Q1.15
   localparam integer NWT_LAMBDA_FRAC = 24;  // ADP_LAMBDA is Q0.24
   localparam integer NWT_LAMBDA_MIN_LOG2 = 9;
 
   localparam [NWT_FP_SIG_W-1:0] NWT_LAMBDA_FLOOR = 1 << (NWT_LAMBDA_FRAC - NWT_LAMBDA_MIN_LOG2);
+  localparam integer NWT_FIRST_BASE_INT = NWT_FP_BIAS + VL_COEF_F1 - NWT_MU_FRAC;
+  localparam integer NWT_REST_BASE_INT = NWT_FP_BIAS + VL_COEF_FK - NWT_MU_FRAC;
+  localparam integer NWT_LAMBDA_BASE_INT = NWT_FP_BIAS - NWT_LAMBDA_FRAC;
+  localparam signed [NWT_BASE_W-1:0] NWT_FIRST_BASE = NWT_FIRST_BASE_INT[NWT_BASE_W-1:0];
+  localparam signed [NWT_BASE_W-1:0] NWT_REST_BASE = NWT_REST_BASE_INT[NWT_BASE_W-1:0];
+  localparam signed [NWT_BASE_W-1:0] NWT_LAMBDA_BASE = NWT_LAMBDA_BASE_INT[NWT_BASE_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Candidate stages, counted in cycles from the coefficient read
@@ -108,9 +115,11 @@ module vl_nwt #(
   // ---------------------------------------------------------------------------
   // Exact binary32 of a 24-bit integer times a power of two
   // ---------------------------------------------------------------------------
+  // The second argument is the biased exponent that bit 0 of the value
+  // would carry, so the exponent is one add.
   function [VL_FP_W-1:0] nwt_fp_of;
     input [NWT_FP_SIG_W-1:0] value;
-    input integer scale_log2;
+    input signed [NWT_BASE_W-1:0] bit0_exponent;
     integer                               bit_index;
     integer                               msb;
     reg     [           NWT_FP_EXP_W-1:0] exponent;
@@ -125,7 +134,8 @@ module vl_nwt #(
         end
       end
       {hidden_unused, fraction} = value << (NWT_FP_SIG_W - 1 - msb);
-      {exponent_high_unused, exponent} = NWT_FP_BIAS + msb + scale_log2;
+      {exponent_high_unused, exponent} =
+          $signed({{(NWT_LOG2_W - NWT_BASE_W) {bit0_exponent[NWT_BASE_W-1]}}, bit0_exponent}) + msb;
       if (value == {NWT_FP_SIG_W{1'b0}}) begin
         nwt_fp_of = {VL_FP_W{1'b0}};
       end else begin
@@ -150,12 +160,12 @@ module vl_nwt #(
   reg                            nwt_cand_done_s18;
   wire        [NWT_FP_SIG_W-1:0] nwt_lambda_floored;
   wire        [NWT_FP_SIG_W-1:0] nwt_mu_value;
-  wire signed [  NWT_LOG2_W-1:0] nwt_halvings;
+  wire signed [  NWT_BASE_W-1:0] nwt_halvings;
 
   assign nwt_start = seq_nwt_start && !nwt_busy;
   assign nwt_lambda_floored = (reg_adp_lambda < NWT_LAMBDA_FLOOR) ? NWT_LAMBDA_FLOOR : reg_adp_lambda;
   assign nwt_mu_value = {{(NWT_FP_SIG_W - VL_COEF_W) {1'b0}}, reg_adp_mu};
-  assign nwt_halvings = $signed({{(NWT_LOG2_W - NWT_HALVINGS_W) {1'b0}}, seq_step_halvings});
+  assign nwt_halvings = $signed({{(NWT_BASE_W - NWT_HALVINGS_W) {1'b0}}, seq_step_halvings});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,16 +214,41 @@ module vl_nwt #(
   end
 
   // Lambda and the two step scalings are exact in binary32, so they are
-  // formed directly and held for the whole step.
+  // formed directly and held for the whole step. The inputs are sampled at
+  // the start and converted one cycle later, long before the solve.
+  reg                           nwt_scalar_load;
+  reg        [NWT_FP_SIG_W-1:0] nwt_lambda_value;
+  reg        [NWT_FP_SIG_W-1:0] nwt_mu_hold;
+  reg signed [  NWT_BASE_W-1:0] nwt_first_base;
+  reg signed [  NWT_BASE_W-1:0] nwt_rest_base;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nwt_scalar_load  <= 1'b0;
+      nwt_lambda_value <= {NWT_FP_SIG_W{1'b0}};
+      nwt_mu_hold      <= {NWT_FP_SIG_W{1'b0}};
+      nwt_first_base   <= {NWT_BASE_W{1'b0}};
+      nwt_rest_base    <= {NWT_BASE_W{1'b0}};
+    end else begin
+      nwt_scalar_load <= nwt_start;
+      if (nwt_start) begin
+        nwt_lambda_value <= nwt_lambda_floored;
+        nwt_mu_hold      <= nwt_mu_value;
+        nwt_first_base   <= NWT_FIRST_BASE - nwt_halvings;
+        nwt_rest_base    <= NWT_REST_BASE - nwt_halvings;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nwt_lambda      <= {VL_FP_W{1'b0}};
       nwt_scale_first <= {VL_FP_W{1'b0}};
       nwt_scale_rest  <= {VL_FP_W{1'b0}};
-    end else if (nwt_start) begin
-      nwt_lambda      <= nwt_fp_of(nwt_lambda_floored, -NWT_LAMBDA_FRAC);
-      nwt_scale_first <= nwt_fp_of(nwt_mu_value, VL_COEF_F1 - NWT_MU_FRAC - nwt_halvings);
-      nwt_scale_rest  <= nwt_fp_of(nwt_mu_value, VL_COEF_FK - NWT_MU_FRAC - nwt_halvings);
+    end else if (nwt_scalar_load) begin
+      nwt_lambda      <= nwt_fp_of(nwt_lambda_value, NWT_LAMBDA_BASE);
+      nwt_scale_first <= nwt_fp_of(nwt_mu_hold, nwt_first_base);
+      nwt_scale_rest  <= nwt_fp_of(nwt_mu_hold, nwt_rest_base);
     end
   end
 

@@ -92,6 +92,7 @@ module vl_nwt_solve_seq #(
   localparam [SQ_AW-1:0] SQ_ONE_ADDR = 1;
   localparam [SQ_AW-1:0] SQ_COLS_ADDR = NUM_COLS[SQ_AW-1:0];
   localparam [SQ_AW-1:0] SQ_TWO_ADDR = SQ_TWO_INT[SQ_AW-1:0];
+  localparam [SQ_AW-1:0] SQ_COLS_TWO_ADDR = SQ_COLS_ADDR + SQ_TWO_ADDR;
   localparam [SQ_AW-1:0] SQ_BACK_BASE = SQ_BACK_BASE_INT[SQ_AW-1:0];
   localparam [SQ_STRIDE_W-1:0] SQ_STEP_ONE = 1;
   localparam [SQ_STRIDE_W-1:0] SQ_STEP_ROW = NUM_COLS[SQ_STRIDE_W-1:0];
@@ -100,10 +101,14 @@ module vl_nwt_solve_seq #(
   // ---------------------------------------------------------------------------
   // Pass spacing, first element to first element
   // ---------------------------------------------------------------------------
+  // A gap is held less its two cycles of lead, so the pass end is a single
+  // compare against the cycle count.
+  localparam integer SQ_GAP_LEAD = 2;
+  localparam integer SQ_DUE_ACC = (ACC_GAP > SQ_GAP_LEAD) ? ACC_GAP - SQ_GAP_LEAD : 0;
+  localparam integer SQ_DUE_CHAIN = (CHAIN_GAP > SQ_GAP_LEAD) ? CHAIN_GAP - SQ_GAP_LEAD : 0;
   localparam [SQ_GAP_W-1:0] SQ_GAP_NONE = 0;
-  localparam [SQ_GAP_W:0] SQ_GAP_LEAD = 2;
-  localparam [SQ_GAP_W-1:0] SQ_GAP_ACC = ACC_GAP[SQ_GAP_W-1:0];
-  localparam [SQ_GAP_W-1:0] SQ_GAP_CHAIN = CHAIN_GAP[SQ_GAP_W-1:0];
+  localparam [SQ_GAP_W-1:0] SQ_GAP_ACC = SQ_DUE_ACC[SQ_GAP_W-1:0];
+  localparam [SQ_GAP_W-1:0] SQ_GAP_CHAIN = SQ_DUE_CHAIN[SQ_GAP_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Phases
@@ -302,7 +307,7 @@ module vl_nwt_solve_seq #(
   assign sq_stride_next = (sq_switch && (sq_elem_next >= sq_pass)) ? SQ_STEP_ONE :
                           sq_shrink ? sq_stride - SQ_STEP_ONE : sq_stride;
   assign sq_elem_end = (sq_elem == sq_elem_last);
-  assign sq_gap_ok = ({1'b0, sq_cycles} + SQ_GAP_LEAD >= {1'b0, sq_gap});
+  assign sq_gap_ok = (sq_cycles >= sq_gap);
   assign sq_pass_end = sq_gap_ok && (((sq_state == ST_RUN) && sq_elem_end) || (sq_state == ST_PAD));
 
   always @* begin
@@ -352,6 +357,28 @@ module vl_nwt_solve_seq #(
       solve_rhs_s0 <= sq_in_resid & sq_pass_zero;
       solve_final_s0  <= ((sq_in_load | sq_in_subst | sq_in_res_lambda) & sq_first) |
           (sq_in_diag & sq_elem_end);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Distances from the pass and row to the last column
+  // ---------------------------------------------------------------------------
+  // They follow their index one cycle late. An index is written only at a
+  // pass end or in the drain and read at the next one, at least two cycles
+  // on, so the base updates below each take a single add.
+  reg [SQ_AW-1:0] sq_pass_rest;
+  reg [SQ_AW-1:0] sq_pass_back;
+  reg [SQ_AW-1:0] sq_row_rest;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_pass_rest <= SQ_COLS_ADDR;
+      sq_pass_back <= SQ_COLS_TWO_ADDR;
+      sq_row_rest  <= SQ_COLS_ADDR;
+    end else begin
+      sq_pass_rest <= SQ_COLS_ADDR - sq_pass_addr;
+      sq_pass_back <= SQ_COLS_TWO_ADDR - sq_pass_addr;
+      sq_row_rest  <= SQ_COLS_ADDR - sq_row_addr;
     end
   end
 
@@ -424,7 +451,7 @@ module vl_nwt_solve_seq #(
             sq_state <= sq_phase_more ? ST_SETUP : ST_DRAIN;
             case (sq_phase)
               PH_FORM: begin
-                sq_row_base <= sq_row_base + (SQ_COLS_ADDR - sq_pass_addr);
+                sq_row_base <= sq_row_base + sq_pass_rest;
                 sq_pass     <= sq_pass + SQ_ONE_IDX;
               end
               PH_UPDATE: begin
@@ -435,11 +462,11 @@ module vl_nwt_solve_seq #(
                 sq_pass <= sq_pass + SQ_ONE_IDX;
               end
               PH_FORWARD: begin
-                sq_pass_base <= sq_pass_base + (SQ_COLS_ADDR - sq_pass_addr);
+                sq_pass_base <= sq_pass_base + sq_pass_rest;
                 sq_pass      <= sq_pass + SQ_ONE_IDX;
               end
               PH_BACK: begin
-                sq_pass_base <= sq_pass_base - (SQ_COLS_ADDR - sq_pass_addr + SQ_TWO_ADDR);
+                sq_pass_base <= sq_pass_base - sq_pass_back;
                 sq_pass      <= sq_pass - SQ_ONE_IDX;
               end
               PH_RESID: begin
@@ -482,7 +509,7 @@ module vl_nwt_solve_seq #(
                   end else begin
                     sq_phase    <= PH_COLUMN;
                     sq_row      <= sq_row + SQ_ONE_IDX;
-                    sq_row_base <= sq_row_base + (SQ_COLS_ADDR - sq_row_addr);
+                    sq_row_base <= sq_row_base + sq_row_rest;
                   end
                 end
                 PH_LOAD, PH_RES_LAMBDA: begin
