@@ -56,7 +56,7 @@ module vl_nwt #(
   localparam integer NWT_MEM_W = $clog2(VL_COEF_STRIDE);
   localparam integer NWT_INT_W = 48;  // integer input of the converter
   localparam integer NWT_HALVINGS_W = 4;
-  localparam integer NWT_LOG2_W = 32;  // integer argument of nwt_fp_of
+  localparam integer NWT_LOG2_W = 32;  // integer exponent in nwt_fp_of
   localparam integer NWT_TRI_RAM_AW = $clog2(NWT_TRI);
   localparam integer NWT_COL_RAM_AW = $clog2(NWT_COLS);
 
@@ -65,21 +65,28 @@ module vl_nwt #(
   // ---------------------------------------------------------------------------
   localparam integer NWT_FP_SIG_W = 24;
   localparam integer NWT_FP_EXP_W = 8;
+  localparam integer NWT_BASE_W = NWT_FP_EXP_W + 2;  // biased exponent of bit 0, signed
   localparam integer NWT_FP_BIAS = 127;
   localparam integer NWT_MU_FRAC = 15;  // ADP_CFG.MU is Q1.15
   localparam integer NWT_LAMBDA_FRAC = 24;  // ADP_LAMBDA is Q0.24
   localparam integer NWT_LAMBDA_MIN_LOG2 = 9;
 
   localparam [NWT_FP_SIG_W-1:0] NWT_LAMBDA_FLOOR = 1 << (NWT_LAMBDA_FRAC - NWT_LAMBDA_MIN_LOG2);
+  localparam integer NWT_FIRST_BASE_INT = NWT_FP_BIAS + VL_COEF_F1 - NWT_MU_FRAC;
+  localparam integer NWT_REST_BASE_INT = NWT_FP_BIAS + VL_COEF_FK - NWT_MU_FRAC;
+  localparam integer NWT_LAMBDA_BASE_INT = NWT_FP_BIAS - NWT_LAMBDA_FRAC;
+  localparam signed [NWT_BASE_W-1:0] NWT_FIRST_BASE = NWT_FIRST_BASE_INT[NWT_BASE_W-1:0];
+  localparam signed [NWT_BASE_W-1:0] NWT_REST_BASE = NWT_REST_BASE_INT[NWT_BASE_W-1:0];
+  localparam signed [NWT_BASE_W-1:0] NWT_LAMBDA_BASE = NWT_LAMBDA_BASE_INT[NWT_BASE_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Candidate stages, counted in cycles from the coefficient read
   // ---------------------------------------------------------------------------
   localparam integer NWT_OPER_STAGE = 2;
-  localparam integer NWT_PROD_STAGE = NWT_OPER_STAGE + VL_FP_MUL_LAT;  // 7
+  localparam integer NWT_PROD_STAGE = NWT_OPER_STAGE + VL_FP_MUL_LAT;  // 8
   localparam integer NWT_CVT_STAGE = NWT_OPER_STAGE + VL_FP_CVT_LAT;  // 5
-  localparam integer NWT_SUM_STAGE = NWT_PROD_STAGE + VL_FP_ADD_LAT;  // 13
-  localparam integer NWT_INT_STAGE = NWT_SUM_STAGE + VL_FP_INT_LAT;  // 16
+  localparam integer NWT_SUM_STAGE = NWT_PROD_STAGE + VL_FP_ADD_LAT;  // 14
+  localparam integer NWT_INT_STAGE = NWT_SUM_STAGE + VL_FP_INT_LAT;  // 17
   localparam integer NWT_CVT_PAD = NWT_PROD_STAGE - NWT_CVT_STAGE;
   localparam integer NWT_CAND_LEN = NWT_INT_STAGE;
 
@@ -108,9 +115,11 @@ module vl_nwt #(
   // ---------------------------------------------------------------------------
   // Exact binary32 of a 24-bit integer times a power of two
   // ---------------------------------------------------------------------------
+  // The second argument is the biased exponent that bit 0 of the value
+  // would carry, so the exponent is one add.
   function [VL_FP_W-1:0] nwt_fp_of;
     input [NWT_FP_SIG_W-1:0] value;
-    input integer scale_log2;
+    input signed [NWT_BASE_W-1:0] bit0_exponent;
     integer                               bit_index;
     integer                               msb;
     reg     [           NWT_FP_EXP_W-1:0] exponent;
@@ -125,7 +134,8 @@ module vl_nwt #(
         end
       end
       {hidden_unused, fraction} = value << (NWT_FP_SIG_W - 1 - msb);
-      {exponent_high_unused, exponent} = NWT_FP_BIAS + msb + scale_log2;
+      {exponent_high_unused, exponent} =
+          $signed({{(NWT_LOG2_W - NWT_BASE_W) {bit0_exponent[NWT_BASE_W-1]}}, bit0_exponent}) + msb;
       if (value == {NWT_FP_SIG_W{1'b0}}) begin
         nwt_fp_of = {VL_FP_W{1'b0}};
       end else begin
@@ -147,15 +157,15 @@ module vl_nwt #(
   wire                           nwt_gram_done;
   wire                           nwt_solve_done;
   wire                           nwt_solve_fail;
-  reg                            nwt_cand_done_s17;
+  reg                            nwt_cand_done_s18;
   wire        [NWT_FP_SIG_W-1:0] nwt_lambda_floored;
   wire        [NWT_FP_SIG_W-1:0] nwt_mu_value;
-  wire signed [  NWT_LOG2_W-1:0] nwt_halvings;
+  wire signed [  NWT_BASE_W-1:0] nwt_halvings;
 
   assign nwt_start = seq_nwt_start && !nwt_busy;
   assign nwt_lambda_floored = (reg_adp_lambda < NWT_LAMBDA_FLOOR) ? NWT_LAMBDA_FLOOR : reg_adp_lambda;
   assign nwt_mu_value = {{(NWT_FP_SIG_W - VL_COEF_W) {1'b0}}, reg_adp_mu};
-  assign nwt_halvings = $signed({{(NWT_LOG2_W - NWT_HALVINGS_W) {1'b0}}, seq_step_halvings});
+  assign nwt_halvings = $signed({{(NWT_BASE_W - NWT_HALVINGS_W) {1'b0}}, seq_step_halvings});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +204,7 @@ module vl_nwt #(
           end
         end
         NWT_CAND: begin
-          if (nwt_cand_done_s17) begin
+          if (nwt_cand_done_s18) begin
             nwt_state <= NWT_IDLE;
             nwt_done  <= 1'b1;
           end
@@ -204,16 +214,41 @@ module vl_nwt #(
   end
 
   // Lambda and the two step scalings are exact in binary32, so they are
-  // formed directly and held for the whole step.
+  // formed directly and held for the whole step. The inputs are sampled at
+  // the start and converted one cycle later, long before the solve.
+  reg                           nwt_scalar_load;
+  reg        [NWT_FP_SIG_W-1:0] nwt_lambda_value;
+  reg        [NWT_FP_SIG_W-1:0] nwt_mu_hold;
+  reg signed [  NWT_BASE_W-1:0] nwt_first_base;
+  reg signed [  NWT_BASE_W-1:0] nwt_rest_base;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nwt_scalar_load  <= 1'b0;
+      nwt_lambda_value <= {NWT_FP_SIG_W{1'b0}};
+      nwt_mu_hold      <= {NWT_FP_SIG_W{1'b0}};
+      nwt_first_base   <= {NWT_BASE_W{1'b0}};
+      nwt_rest_base    <= {NWT_BASE_W{1'b0}};
+    end else begin
+      nwt_scalar_load <= nwt_start;
+      if (nwt_start) begin
+        nwt_lambda_value <= nwt_lambda_floored;
+        nwt_mu_hold      <= nwt_mu_value;
+        nwt_first_base   <= NWT_FIRST_BASE - nwt_halvings;
+        nwt_rest_base    <= NWT_REST_BASE - nwt_halvings;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nwt_lambda      <= {VL_FP_W{1'b0}};
       nwt_scale_first <= {VL_FP_W{1'b0}};
       nwt_scale_rest  <= {VL_FP_W{1'b0}};
-    end else if (nwt_start) begin
-      nwt_lambda      <= nwt_fp_of(nwt_lambda_floored, -NWT_LAMBDA_FRAC);
-      nwt_scale_first <= nwt_fp_of(nwt_mu_value, VL_COEF_F1 - NWT_MU_FRAC - nwt_halvings);
-      nwt_scale_rest  <= nwt_fp_of(nwt_mu_value, VL_COEF_FK - NWT_MU_FRAC - nwt_halvings);
+    end else if (nwt_scalar_load) begin
+      nwt_lambda      <= nwt_fp_of(nwt_lambda_value, NWT_LAMBDA_BASE);
+      nwt_scale_first <= nwt_fp_of(nwt_mu_hold, nwt_first_base);
+      nwt_scale_rest  <= nwt_fp_of(nwt_mu_hold, nwt_rest_base);
     end
   end
 
@@ -433,7 +468,7 @@ module vl_nwt #(
   // ---------------------------------------------------------------------------
   reg  [NWT_CAND_LEN*NWT_CAND_W-1:0] nwt_cand_line;
   wire [             NWT_CAND_W-1:0] nwt_cand_ctl_s1;
-  wire [             NWT_CAND_W-1:0] nwt_cand_ctl_s16;
+  wire [             NWT_CAND_W-1:0] nwt_cand_ctl_s17;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,7 +479,7 @@ module vl_nwt #(
   end
 
   assign nwt_cand_ctl_s1  = nwt_cand_line[NWT_CAND_W-1:0];
-  assign nwt_cand_ctl_s16 = nwt_cand_line[(NWT_INT_STAGE-1)*NWT_CAND_W+:NWT_CAND_W];
+  assign nwt_cand_ctl_s17 = nwt_cand_line[(NWT_INT_STAGE-1)*NWT_CAND_W+:NWT_CAND_W];
 
   // ---------------------------------------------------------------------------
   // a + mu_eff * delta * 2^F_k in binary32
@@ -455,10 +490,10 @@ module vl_nwt #(
   reg  [NWT_CVT_PAD*NWT_STEP_W-1:0] nwt_a_fp_line;
 
   wire [            NWT_STEP_W-1:0] nwt_a_fp_s5;
-  wire [            NWT_STEP_W-1:0] nwt_a_fp_s7;
-  wire [            NWT_STEP_W-1:0] nwt_prod_s7;
-  wire [            NWT_STEP_W-1:0] nwt_sum_s13;
-  wire [              NWT_IQ_W-1:0] nwt_new_s16;
+  wire [            NWT_STEP_W-1:0] nwt_a_fp_s8;
+  wire [            NWT_STEP_W-1:0] nwt_prod_s8;
+  wire [            NWT_STEP_W-1:0] nwt_sum_s14;
+  wire [              NWT_IQ_W-1:0] nwt_new_s17;
 
   always @(posedge clk) begin
     nwt_a_s2     <= act_nwt_rd_data;
@@ -487,21 +522,21 @@ module vl_nwt #(
           .clk (clk),
           .fp_a(nwt_scale_s2),
           .fp_b(nwt_delta_s2[part*VL_FP_W+:VL_FP_W]),
-          .fp_y(nwt_prod_s7[part*VL_FP_W+:VL_FP_W])
+          .fp_y(nwt_prod_s8[part*VL_FP_W+:VL_FP_W])
       );
 
       vl_fp_add u_add (
           .clk   (clk),
-          .fp_a  (nwt_a_fp_s7[part*VL_FP_W+:VL_FP_W]),
-          .fp_b  (nwt_prod_s7[part*VL_FP_W+:VL_FP_W]),
+          .fp_a  (nwt_a_fp_s8[part*VL_FP_W+:VL_FP_W]),
+          .fp_b  (nwt_prod_s8[part*VL_FP_W+:VL_FP_W]),
           .fp_sub(1'b0),
-          .fp_y  (nwt_sum_s13[part*VL_FP_W+:VL_FP_W])
+          .fp_y  (nwt_sum_s14[part*VL_FP_W+:VL_FP_W])
       );
 
       vl_fp_to_int u_to_int (
           .clk   (clk),
-          .fp_a  (nwt_sum_s13[part*VL_FP_W+:VL_FP_W]),
-          .fp_int(nwt_new_s16[part*VL_SAMPLE_W+:VL_SAMPLE_W])
+          .fp_a  (nwt_sum_s14[part*VL_FP_W+:VL_FP_W]),
+          .fp_int(nwt_new_s17[part*VL_SAMPLE_W+:VL_SAMPLE_W])
       );
     end
   endgenerate
@@ -510,7 +545,7 @@ module vl_nwt #(
     nwt_a_fp_line <= {nwt_a_fp_line[(NWT_CVT_PAD-1)*NWT_STEP_W-1:0], nwt_a_fp_s5};
   end
 
-  assign nwt_a_fp_s7 = nwt_a_fp_line[(NWT_CVT_PAD-1)*NWT_STEP_W+:NWT_STEP_W];
+  assign nwt_a_fp_s8 = nwt_a_fp_line[(NWT_CVT_PAD-1)*NWT_STEP_W+:NWT_STEP_W];
 
   // ---------------------------------------------------------------------------
   // Candidate write
@@ -527,14 +562,14 @@ module vl_nwt #(
       nwt_coef_wr_bank  <= 1'b0;
       nwt_coef_wr_index <= {VL_COEF_AW{1'b0}};
       nwt_coef_wr_data  <= {NWT_IQ_W{1'b0}};
-      nwt_cand_done_s17 <= 1'b0;
+      nwt_cand_done_s18 <= 1'b0;
     end else begin
-      nwt_coef_wr_en    <= nwt_cand_ctl_s16[NWT_CAND_VALID] && nwt_free_bank;
-      nwt_cand_done_s17 <= nwt_cand_ctl_s16[NWT_CAND_LAST];
-      if (nwt_cand_ctl_s16[NWT_CAND_VALID]) begin
+      nwt_coef_wr_en    <= nwt_cand_ctl_s17[NWT_CAND_VALID] && nwt_free_bank;
+      nwt_cand_done_s18 <= nwt_cand_ctl_s17[NWT_CAND_LAST];
+      if (nwt_cand_ctl_s17[NWT_CAND_VALID]) begin
         nwt_coef_wr_bank  <= seq_nwt_bank;
-        nwt_coef_wr_index <= nwt_cand_ctl_s16[NWT_CAND_W-1:NWT_CAND_INDEX];
-        nwt_coef_wr_data  <= nwt_new_s16;
+        nwt_coef_wr_index <= nwt_cand_ctl_s17[NWT_CAND_W-1:NWT_CAND_INDEX];
+        nwt_coef_wr_data  <= nwt_new_s17;
       end
     end
   end
