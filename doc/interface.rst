@@ -13,7 +13,9 @@ captures the actuator input and the observation ADC feedback and computes new
 actuator coefficients. APB4 reaches every register, the coefficient banks and
 the capture memories.
 
-The block has one clock and one reset domain. The reset input is asserted
+The block has one clock and one reset domain. Every pipeline stage holds at
+most one 16x16 multiply or one 32-bit add, and wider accumulators carry
+between two stages. The reset input is asserted
 asynchronously and released through a synchronizer. Everything in this
 document is stated at the ports, so that the reference model and the tests
 can be written from it alone.
@@ -415,8 +417,9 @@ live. When no carrier is live, nothing else happens. Otherwise, with
 
 The threshold in force is ``T = min(0xFFFF, THRESH + O)``, with ``O`` an
 offset that reset clears and a commit keeps. The raise test uses the
-``THRESH`` loaded at ``F'``, and ``FSC_CFG`` and ``FSC_THR`` as they stand at
-the decision edge. When a live carrier is over budget and
+``THRESH`` of the context in force from ``F'`` (the previous value when
+``F'`` is held), and ``FSC_CFG`` and ``FSC_THR`` as sampled at the decision
+edge, so a write that completes at that edge is seen by the next decision. When a live carrier is over budget and
 ``THRESH + O + THR_STEP <= THR_MAX``, the update raises the threshold,
 ``O = O + THR_STEP``, sets ``STATUS.THR_RAISED`` and keeps the weights.
 Otherwise it steps the weights, and when ``O > 0`` and every live carrier has
@@ -448,7 +451,8 @@ The decision from frame ``F`` is taken at edge ``F' + VL_FSC_DECIDE``
 all of the following hold:
 
 * its context was active (``CFR_EN`` set and its pulse bank valid),
-* the context loaded at ``F'`` has the same threshold, window and enable,
+* the context loaded at ``F'`` has the same threshold in force, window and
+  enable,
 * ``FSC_EN`` was set at the decision edge,
 * in no cycle after edge ``F-1`` up to the decision edge was a commit
   requested or pending, or a weight update decided, being synthesized or
