@@ -830,7 +830,8 @@ Addr     Name           Counts
 0x0AC    ACCEPT         trials accepted
 0x0B0    ITER           Newton iterations finished
 0x0B4    SOLVE_FAIL     solves that failed
-0x0B8    RESTORE        committed set restored without a judgement
+0x0B8    RESTORE        pairs repeated for a drive change and trials ended by
+                       a mode change
 =======  =============  =================================================
 
 8.3 Carrier registers
@@ -908,6 +909,10 @@ CMD with COMMIT and SWAP both set                  each is judged alone, ``pslve
                                                    refused, and then neither acts
 Freeze rollback, accept or rollback, trial swap    applied in that order of priority
 and host swap in one cycle
+CMD.COMMIT judged in the cycle of an accept, a     the freeze rollback applies: an active trial
+rollback or a trial swap                           is restored and counted in ``RESTORE``, and no
+                                                   accept, rollback, trial swap, ``ACCEPT``,
+                                                   ``ROLLBACK`` or ``ITER`` follows
 =================================================  ================================================
 
 10. Status and interrupt
@@ -982,7 +987,9 @@ for its whole pulse.
 -----------------
 
 ``vl_reg`` forwards an accepted host write as ``reg_coef_wr_*`` (bank, index
-``8*(k-1)+m``, data). ``vl_act`` returns ``act_coef_rd_data`` one cycle after
+``8*(k-1)+m``, data). It drives ``reg_coef_wr_*``, ``reg_cmd_commit`` and
+``reg_cmd_swap`` in the first access cycle of an accepted transfer, so that
+they act at the edge that ends it. ``vl_act`` returns ``act_coef_rd_data`` one cycle after
 ``reg_coef_rd_*``. ``vl_seq`` drives the active bank ``seq_coef_bank``, which
 ``vl_act`` samples at one pipeline stage for all products of a slot.
 
