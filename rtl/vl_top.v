@@ -88,7 +88,7 @@ module vl_top #(
   wire                       reg_cmd_commit;
   wire                       reg_cmd_swap;
   wire [13:0]                reg_status_clr;
-  wire [13:0]                reg_cnt_clr;
+  wire [14:0]                reg_cnt_clr;
   wire                       reg_coef_wr_en;
   wire                       reg_coef_wr_bank;
   wire [6:0]                 reg_coef_wr_index;
@@ -115,7 +115,7 @@ module vl_top #(
   wire [1:0]                 seq_coef_wr_ok;
   wire [3:0]                 seq_engine_state;
   wire [13:0]                seq_status;
-  wire [14*32-1:0]           seq_cnt;
+  wire [15*32-1:0]           seq_cnt;
   wire                       seq_irq;
   wire                       seq_cap_start;
   wire                       seq_nwt_start;

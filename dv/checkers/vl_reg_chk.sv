@@ -43,7 +43,7 @@ module vl_reg_chk #(
     input logic                       reg_cmd_commit,
     input logic                       reg_cmd_swap,
     input logic [               13:0] reg_status_clr,
-    input logic [               13:0] reg_cnt_clr,
+    input logic [               14:0] reg_cnt_clr,
     input logic                       reg_coef_wr_en,
     input logic                       reg_coef_wr_bank,
     input logic                       seq_commit_apply,

@@ -11,7 +11,7 @@ module vl_seq_chk (
     input logic             reg_cmd_commit,
     input logic             reg_cmd_swap,
     input logic [     13:0] reg_status_clr,
-    input logic [     13:0] reg_cnt_clr,
+    input logic [     14:0] reg_cnt_clr,
     input logic [     13:0] reg_irq_en,
     input logic             reg_coef_wr_en,
     input logic             reg_coef_wr_bank,
@@ -42,7 +42,7 @@ module vl_seq_chk (
     input logic [     31:0] seq_pref,
     input logic [     31:0] seq_ptrial,
     input logic [     13:0] seq_status,
-    input logic [14*32-1:0] seq_cnt,
+    input logic [15*32-1:0] seq_cnt,
     input logic             seq_irq,
     input logic [     13:0] seq_status_set,
     input logic [     19:0] seq_frame_cnt,
@@ -52,6 +52,7 @@ module vl_seq_chk (
     input logic             seq_freeze_rollback,
     input logic             seq_host_swap,
     input logic             seq_ev_rollback,
+    input logic             seq_ev_restore,
     input logic [      1:0] seq_cap_kind,
     input logic             seq_drain
 );
@@ -348,6 +349,20 @@ module vl_seq_chk (
       |-> seq_cfr_hold)
   else $error("CFR hold released during a reference or evaluation capture");
 
+  a_restore_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_rollback |-> seq_ev_rollback != seq_ev_restore)
+  else $error("restore of the committed set counted twice or not at all");
+
+  a_restore_count_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_ev_rollback || seq_ev_restore |-> chk_rollback)
+  else $error("ROLLBACK or RESTORE counted without a restore");
+
+  a_restore_on_mode_change :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_freeze_rollback |-> seq_ev_restore)
+  else $error("trial ended by a mode change not counted in RESTORE");
+
   a_halvings_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(seq_step_halvings) <= CHK_HALVE_MAX)
   else $error("step halvings above eight");
@@ -424,7 +439,7 @@ module vl_seq_chk (
 
   a_power_check :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_judged && chk_power_bad |-> seq_trial_restore && !seq_ev_rollback)
+      chk_judged && chk_power_bad |-> seq_trial_restore && !seq_ev_rollback && seq_ev_restore)
   else $error("input power changed beyond MARGIN/4 but the pair was not repeated");
 
   a_no_commit_of_worse :

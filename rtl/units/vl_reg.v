@@ -57,7 +57,7 @@ module vl_reg #(
     output reg        reg_cmd_commit,
     output reg        reg_cmd_swap,
     output reg [13:0] reg_status_clr,
-    output reg [13:0] reg_cnt_clr,
+    output reg [14:0] reg_cnt_clr,
 
     // coefficient window
     output reg         reg_coef_wr_en,
@@ -86,7 +86,7 @@ module vl_reg #(
     input wire             seq_swap_ok,
     input wire [      1:0] seq_coef_wr_ok,
     input wire [     13:0] seq_status,
-    input wire [14*32-1:0] seq_cnt,
+    input wire [15*32-1:0] seq_cnt,
     input wire             seq_coef_bank,
     input wire             seq_coef_committed,
     input wire             seq_trial,

@@ -19,7 +19,7 @@ module vl_seq #(
     input wire        reg_cmd_commit,
     input wire        reg_cmd_swap,
     input wire [13:0] reg_status_clr,
-    input wire [13:0] reg_cnt_clr,
+    input wire [14:0] reg_cnt_clr,
     input wire [13:0] reg_irq_en,
     input wire        reg_coef_wr_en,
     input wire        reg_coef_wr_bank,
@@ -76,7 +76,7 @@ module vl_seq #(
 
     // status, counters, interrupt
     output reg  [     13:0] seq_status,
-    output wire [14*32-1:0] seq_cnt,
+    output wire [15*32-1:0] seq_cnt,
     output reg              seq_irq
 );
 
@@ -145,6 +145,7 @@ module vl_seq #(
   wire       seq_freeze_rollback;
   wire       seq_ev_iter;
   wire       seq_ev_rollback;
+  wire       seq_ev_restore;
   wire       seq_ev_rej_limit;
 
   // read only by the bound checker
@@ -192,6 +193,7 @@ module vl_seq #(
       .seq_freeze_rollback(seq_freeze_rollback),
       .seq_ev_iter        (seq_ev_iter),
       .seq_ev_rollback    (seq_ev_rollback),
+      .seq_ev_restore     (seq_ev_restore),
       .seq_ev_rej_limit   (seq_ev_rej_limit),
       .seq_cfr_hold       (seq_cfr_hold),
       .seq_engine_state   (seq_engine_state),
@@ -285,6 +287,7 @@ module vl_seq #(
     seq_cnt_inc[VL_CNT_ACCEPT]     = seq_trial_accept;
     seq_cnt_inc[VL_CNT_ITER]       = seq_ev_iter;
     seq_cnt_inc[VL_CNT_SOLVE_FAIL] = nwt_done & nwt_fail;
+    seq_cnt_inc[VL_CNT_RESTORE]    = seq_ev_restore;
   end
 
   genvar counter;

@@ -52,6 +52,7 @@ module vl_seq_adapt #(
     // events
     output reg seq_ev_iter,
     output reg seq_ev_rollback,
+    output reg seq_ev_restore,
     output reg seq_ev_rej_limit,
 
     // state and results
@@ -245,6 +246,7 @@ module vl_seq_adapt #(
     seq_freeze_rollback = 1'b0;
     seq_ev_iter         = 1'b0;
     seq_ev_rollback     = 1'b0;
+    seq_ev_restore      = 1'b0;
 
     // An abandoned iteration still waits for the capture or step that is
     // running, because neither unit can be stopped and both write state
@@ -263,6 +265,7 @@ module vl_seq_adapt #(
 
     end else if (seq_engine_state != VL_ENGINE_IDLE && !seq_run_ok) begin
       seq_freeze_rollback = seq_trial;
+      seq_ev_restore      = seq_trial;
       seq_hold_clr        = 1'b1;
       seq_drain_next      = 1'b1;
 
@@ -351,6 +354,7 @@ module vl_seq_adapt #(
           if (seq_judged) begin
             seq_trial_restore = seq_power_bad | seq_error_rose;
             if (seq_power_bad) begin
+              seq_ev_restore    = 1'b1;
               seq_state_next    = VL_ENGINE_WAIT;
               seq_cap_kind_next = SEQ_KIND_REF;
             end else begin
