@@ -609,6 +609,7 @@ module vl_top #(
   // Sequencer
   // ==========================================================================
   vl_seq #(
+      .DPD_ORDER(DPD_ORDER),
       .CAP_DEPTH(CAP_DEPTH)
   ) u_seq (
       .clk               (clk),

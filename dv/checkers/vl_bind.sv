@@ -15,7 +15,7 @@ bind vl_act vl_act_chk #(
 
 bind vl_reg vl_reg_chk #(.NUM_CARRIERS(NUM_CARRIERS)) u_reg_chk (.*);
 
-bind vl_seq vl_seq_chk u_seq_chk (.*);
+bind vl_seq vl_seq_chk #(.DPD_ORDER(DPD_ORDER)) u_seq_chk (.*);
 
 bind vl_cap vl_cap_chk #(.CAP_DEPTH(CAP_DEPTH)) u_cap_chk (.*);
 

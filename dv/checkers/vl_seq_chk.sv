@@ -1,7 +1,9 @@
 // ============================================================================
 // vl_seq_chk.sv : bound assertions for frames, banks, adaptation and status
 // ============================================================================
-module vl_seq_chk (
+module vl_seq_chk #(
+    parameter int DPD_ORDER = 7
+) (
     input logic             clk,
     input logic             rst_n,
     input logic [      4:0] reg_frame_log2,
@@ -410,14 +412,24 @@ module vl_seq_chk (
   // ---------------------------------------------------------------------------
   logic [15:0] chk_margin;
   logic [31:0] chk_scale;
-  logic [31:0] chk_tol;
+  logic [31:0] chk_unit_ref;
+  logic [31:0] chk_unit_trial;
+  logic [31:0] chk_pow_ref;
+  logic [31:0] chk_pow_trial;
   logic [31:0] chk_error_trial;
   logic [31:0] chk_error_limit;
   logic [31:0] chk_power_delta;
   logic [31:0] chk_power_tol;
+  logic        chk_low_drive;
   logic        chk_power_bad;
   logic        chk_error_rose;
   logic        chk_judged;
+
+  // x * 2^-shift for a nonnegative x, flushed like the arithmetic above
+  function automatic logic [31:0] chk_fp_scale(input logic [31:0] x, input int shift);
+    if (x[30:23] == 0) return 32'h0;
+    return chk_fp_round(1'b0, int'(x[30:23]) - 23 - shift, {40'h0, 1'b1, x[22:0]});
+  endfunction
 
   always_ff @(posedge clk) begin
     if (seq_engine_state == VL_ENGINE_EVAL && !seq_drain && cap_done && !cap_reject)
@@ -426,11 +438,23 @@ module vl_seq_chk (
 
   always_comb begin
     chk_scale = chk_fp_round(1'b0, 127 - 16, 64'h1_0000 + 64'(chk_margin));
-    chk_tol = chk_fp_round(1'b0, 127 - 18, {48'h0, chk_margin});
+    chk_low_drive = chk_fp_greater(seq_pref, seq_ptrial);
+    chk_unit_ref = chk_fp_scale(seq_pref, int'(seq_pref[30:23]) - 127);
+    chk_unit_trial = chk_fp_scale(seq_ptrial, int'(seq_pref[30:23]) - 127);
+    chk_pow_ref = chk_unit_ref;
+    chk_pow_trial = chk_unit_trial;
+    for (int order = 3; order <= DPD_ORDER; order++) begin
+      chk_pow_ref = chk_fp_mul(chk_pow_ref, chk_unit_ref);
+      chk_pow_trial = chk_fp_mul(chk_pow_trial, chk_unit_trial);
+    end
     chk_error_trial = chk_fp_mul(seq_etrial, seq_pref);
     chk_error_limit = chk_fp_mul(chk_fp_mul(chk_scale, seq_eref), seq_ptrial);
+    if (chk_low_drive) begin
+      chk_error_trial = chk_fp_mul(chk_error_trial, chk_pow_ref);
+      chk_error_limit = chk_fp_mul(chk_error_limit, chk_pow_trial);
+    end
     chk_power_delta = chk_fp_sub(seq_ptrial, seq_pref) & 32'h7FFF_FFFF;
-    chk_power_tol = chk_fp_mul(chk_tol, seq_pref);
+    chk_power_tol = chk_fp_scale(seq_pref, 3);
     chk_power_bad = chk_fp_greater(chk_power_delta, chk_power_tol);
     chk_error_rose = chk_fp_greater(chk_error_trial, chk_error_limit);
     chk_judged = seq_engine_state == VL_ENGINE_JUDGE && !seq_drain &&
@@ -440,17 +464,20 @@ module vl_seq_chk (
   a_power_check :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_judged && chk_power_bad |-> seq_trial_restore && !seq_ev_rollback && seq_ev_restore)
-  else $error("input power changed beyond MARGIN/4 but the pair was not repeated");
+  else $error("input power changed beyond P_r/8 but the pair was not repeated");
 
   a_no_commit_of_worse :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_judged && !chk_power_bad && chk_error_rose |-> seq_trial_restore && seq_ev_rollback)
-  else $error("trial whose normalized error rose beyond the margin was not rolled back");
+  else $error("trial whose drive-bounded error rose beyond the margin was not rolled back");
 
   a_accept_when_not_worse :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_judged && !chk_power_bad && !chk_error_rose |-> seq_trial_accept)
   else $error("trial within the margin was not accepted");
+
+  c_low_drive_judged :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_judged && !chk_power_bad && chk_low_drive);
 
   // ---------------------------------------------------------------------------
   // Status and interrupt

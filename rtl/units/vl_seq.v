@@ -2,6 +2,7 @@
 // vl_seq.v : frames, commit, banks, adaptation, status and counters
 // ============================================================================
 module vl_seq #(
+    parameter integer DPD_ORDER = 7,
     parameter integer CAP_DEPTH = 4096
 ) (
     input wire clk,
@@ -155,6 +156,7 @@ module vl_seq #(
   // verilator lint_on UNUSEDSIGNAL
 
   vl_seq_adapt #(
+      .DPD_ORDER(DPD_ORDER),
       .CAP_DEPTH(CAP_DEPTH)
   ) u_adapt (
       .clk                (clk),

@@ -2,6 +2,7 @@
 // vl_seq_adapt.v : adaptation iterations, evaluation pair and judgement
 // ============================================================================
 module vl_seq_adapt #(
+    parameter integer DPD_ORDER = 7,
     parameter integer CAP_DEPTH = 4096
 ) (
     input wire clk,
@@ -97,27 +98,36 @@ module vl_seq_adapt #(
   localparam integer SEQ_REC_W = $clog2(SEQ_REC_BASE + (1 << SEQ_DELAY_W));
   localparam [SEQ_REC_W-1:0] SEQ_REC_LOAD = SEQ_REC_BASE[SEQ_REC_W-1:0];
 
-  // judgement schedule, in cycles from entering JUDGE
-  localparam integer SEQ_J_T1 = 1 + VL_FP_MUL_LAT;
-  localparam integer SEQ_J_SCALED = 2 + VL_FP_MUL_LAT;
-  localparam integer SEQ_J_TOL = 3 + VL_FP_MUL_LAT;
-  localparam integer SEQ_J_T2 = 3 + 2 * VL_FP_MUL_LAT;
-  localparam integer SEQ_J_DIFF = 1 + VL_FP_ADD_LAT;
-  localparam integer SEQ_J_CMP = (SEQ_J_T2 > SEQ_J_DIFF ? SEQ_J_T2 : SEQ_J_DIFF) + 1;
-  localparam integer SEQ_J_END = SEQ_J_CMP + 1;
-  localparam integer SEQ_J_W = $clog2(SEQ_J_END + 1);
-  localparam [SEQ_J_W-1:0] SEQ_JS_T1 = 0;
-  localparam [SEQ_J_W-1:0] SEQ_JS_SCALE = 1;
-  localparam [SEQ_J_W-1:0] SEQ_JS_TOL = 2;
+  // judgement steps, one binary32 product each up to CMP
+  localparam integer SEQ_OP_W = 4;
+  localparam [SEQ_OP_W-1:0] SEQ_OP_LHS = 4'd0;
+  localparam [SEQ_OP_W-1:0] SEQ_OP_SCALE = 4'd1;
+  localparam [SEQ_OP_W-1:0] SEQ_OP_RHS = 4'd2;
+  localparam [SEQ_OP_W-1:0] SEQ_OP_POW_REF = 4'd3;
+  localparam [SEQ_OP_W-1:0] SEQ_OP_POW_TRIAL = 4'd4;
+  localparam [SEQ_OP_W-1:0] SEQ_OP_LHS_POW = 4'd5;
+  localparam [SEQ_OP_W-1:0] SEQ_OP_RHS_POW = 4'd6;
+  localparam [SEQ_OP_W-1:0] SEQ_OP_CMP = 4'd7;
+  localparam [SEQ_OP_W-1:0] SEQ_OP_END = 4'd8;
+
+  // operands go out at phase 0 and the product is taken at the last phase
+  localparam integer SEQ_PHASE_LAST = VL_FP_MUL_LAT + 1;
+  localparam integer SEQ_PHASE_W = $clog2(SEQ_PHASE_LAST + 1);
+  localparam [SEQ_PHASE_W-1:0] SEQ_PHASE_TAKE = SEQ_PHASE_LAST[SEQ_PHASE_W-1:0];
+
+  // p^(K-1) takes K-2 products
+  localparam integer SEQ_POW_STEPS = DPD_ORDER - 2;
+  localparam integer SEQ_POW_W = $clog2(SEQ_POW_STEPS + 1);
+  localparam [SEQ_POW_W-1:0] SEQ_POW_LOAD = SEQ_POW_STEPS[SEQ_POW_W-1:0];
+  localparam integer SEQ_POW_ONE = 1;
+  localparam [SEQ_POW_W-1:0] SEQ_POW_LAST = SEQ_POW_ONE[SEQ_POW_W-1:0];
 
   // binary32 fields
   localparam integer SEQ_FP_FRAC_W = 23;
-  localparam [7:0] SEQ_FP_BIAS = 8'd127;
-  localparam [7:0] SEQ_TOL_EXP_TOP = 8'd124;  // 2^(15-18) for MARGIN bit 15
+  localparam integer SEQ_FP_EXP_W = 8;
+  localparam [SEQ_FP_EXP_W-1:0] SEQ_FP_BIAS = 8'd127;
+  localparam [SEQ_FP_EXP_W-1:0] SEQ_EIGHTH = 8'd3;
   localparam integer SEQ_SCALE_PAD = SEQ_FP_FRAC_W - SEQ_MARGIN_W;
-  localparam integer SEQ_LZC_W = $clog2(SEQ_MARGIN_W);
-  localparam integer SEQ_MARGIN_MSB = SEQ_MARGIN_W - 1;
-  localparam [SEQ_LZC_W-1:0] SEQ_LZC_TOP = SEQ_MARGIN_MSB[SEQ_LZC_W-1:0];
 
   // ==========================================================================
   // Helpers
@@ -135,30 +145,6 @@ module vl_seq_adapt #(
       else if (a[VL_FP_W-1] != b[VL_FP_W-1]) fp_greater = ~a[VL_FP_W-1];
       else if (a[VL_FP_W-1]) fp_greater = (a[VL_FP_W-2:0] < b[VL_FP_W-2:0]);
       else fp_greater = (a[VL_FP_W-2:0] > b[VL_FP_W-2:0]);
-    end
-  endfunction
-
-  // MARGIN / 2^18 as binary32, exact
-  function [VL_FP_W-1:0] margin_tolerance;
-    input [SEQ_MARGIN_W-1:0] margin;
-    reg [SEQ_LZC_W-1:0] zeros;
-    reg [SEQ_MARGIN_W-2:0] fraction;
-    integer bit_index;
-    begin
-      zeros = {SEQ_LZC_W{1'b0}};
-      for (bit_index = 0; bit_index < SEQ_MARGIN_W; bit_index = bit_index + 1) begin
-        if (margin[bit_index]) zeros = SEQ_LZC_TOP - bit_index[SEQ_LZC_W-1:0];
-      end
-      // the leading one shifts out and is implicit
-      fraction = margin[SEQ_MARGIN_W-2:0] << zeros;
-      if (margin == {SEQ_MARGIN_W{1'b0}}) margin_tolerance = {VL_FP_W{1'b0}};
-      else
-        margin_tolerance = {
-          1'b0,
-          SEQ_TOL_EXP_TOP - {{(8 - SEQ_LZC_W) {1'b0}}, zeros},
-          fraction,
-          {(SEQ_SCALE_PAD + 1) {1'b0}}
-        };
     end
   endfunction
 
@@ -209,7 +195,7 @@ module vl_seq_adapt #(
   reg [SEQ_LEAD_W-1:0] seq_lead_cnt;
   reg [SEQ_REC_W-1:0] seq_rec_cnt;
   reg seq_reads_seen;
-  reg [SEQ_J_W-1:0] seq_judge_step;
+  reg [SEQ_OP_W-1:0] seq_judge_op;
   reg seq_power_bad;
   reg seq_error_rose;
 
@@ -225,7 +211,7 @@ module vl_seq_adapt #(
 
   wire seq_cap_end = cap_done | cap_reject;
   wire seq_gram_over = seq_reads_seen & ~nwt_cap_rd_en;
-  wire seq_judged = (seq_judge_step == SEQ_J_END[SEQ_J_W-1:0]);
+  wire seq_judged = (seq_judge_op == SEQ_OP_END);
 
   always @* begin
     seq_state_next      = seq_engine_state;
@@ -456,21 +442,29 @@ module vl_seq_adapt #(
   // ==========================================================================
   // Judgement
   // ==========================================================================
-  // E_t * P_r against (1 + MARGIN/2^16) * E_r * P_t, multiplied left to
-  // right, and |P_t - P_r| against (MARGIN/2^18) * P_r, all in binary32 on
-  // one multiplier and one adder.
+  // E_t * P_r * A against (1 + MARGIN/2^16) * E_r * P_t * B, each side
+  // multiplied left to right on one binary32 multiplier. A and B are the
+  // (K-1)th powers of P_r and P_t scaled by the exponent of P_r, and only
+  // apply when P_t < P_r. The adder forms P_t - P_r for the drive check.
   reg  [SEQ_MARGIN_W-1:0] seq_margin;
+  reg  [    SEQ_OP_W-1:0] seq_judge_next;
+  reg  [ SEQ_PHASE_W-1:0] seq_judge_phase;
+  reg  [   SEQ_POW_W-1:0] seq_pow_left;
+  reg                     seq_low_drive;
   reg  [     VL_FP_W-1:0] seq_mul_a;
   reg  [     VL_FP_W-1:0] seq_mul_b;
-  reg  [     VL_FP_W-1:0] seq_error_trial;
-  reg  [     VL_FP_W-1:0] seq_error_limit;
-  reg  [     VL_FP_W-1:0] seq_power_tol;
-  reg  [     VL_FP_W-2:0] seq_power_delta;
+  reg  [     VL_FP_W-1:0] seq_trial_side;
+  reg  [     VL_FP_W-1:0] seq_ref_side;
+  reg  [     VL_FP_W-1:0] seq_pow_ref;
+  reg  [     VL_FP_W-1:0] seq_pow_trial;
+  reg  [     VL_FP_W-1:0] seq_eighth;
+  reg  [     VL_FP_W-1:0] seq_unit_ref;
+  reg  [     VL_FP_W-1:0] seq_unit_trial;
   wire [     VL_FP_W-1:0] seq_mul_y;
   wire [     VL_FP_W-1:0] seq_add_y;
 
+  wire                    seq_taken = (seq_judge_phase == SEQ_PHASE_TAKE);
   wire [     VL_FP_W-1:0] seq_scale = {1'b0, SEQ_FP_BIAS, seq_margin, {SEQ_SCALE_PAD{1'b0}}};
-  reg  [     VL_FP_W-1:0] seq_tol;
 
   vl_fp_mul u_mul (
       .clk (clk),
@@ -487,53 +481,129 @@ module vl_seq_adapt #(
       .fp_y  (seq_add_y)
   );
 
-  // operand schedule
-  always @(posedge clk) begin
-    seq_tol <= margin_tolerance(seq_margin);
+  // scaled powers
+  wire [SEQ_FP_EXP_W-1:0] seq_exp_ref = seq_pref[SEQ_FP_FRAC_W+:SEQ_FP_EXP_W];
+  wire [SEQ_FP_EXP_W-1:0] seq_exp_trial = seq_ptrial[SEQ_FP_FRAC_W+:SEQ_FP_EXP_W];
+  wire [  SEQ_FP_EXP_W:0] seq_exp_scaled = {1'b0, seq_exp_trial} + {1'b0, SEQ_FP_BIAS} -
+      {1'b0, seq_exp_ref};
 
-    case (seq_judge_step)
-      SEQ_JS_T1: begin
+  // Both powers are sums of squares and never negative. The scaled trial
+  // power is used only when P_t < P_r, so its exponent cannot overflow, and
+  // it can fall below the normal range only when the drive check fails.
+  always @(posedge clk) begin
+    seq_low_drive <= fp_greater(seq_pref, seq_ptrial);
+
+    if (seq_exp_ref > SEQ_EIGHTH)
+      seq_eighth <= {1'b0, seq_exp_ref - SEQ_EIGHTH, seq_pref[SEQ_FP_FRAC_W-1:0]};
+    else seq_eighth <= {VL_FP_W{1'b0}};
+
+    seq_unit_ref <= {1'b0, SEQ_FP_BIAS, seq_pref[SEQ_FP_FRAC_W-1:0]};
+
+    if (seq_exp_trial == {SEQ_FP_EXP_W{1'b0}} || seq_exp_scaled[SEQ_FP_EXP_W] ||
+        seq_exp_scaled[SEQ_FP_EXP_W-1:0] == {SEQ_FP_EXP_W{1'b0}})
+      seq_unit_trial <= {VL_FP_W{1'b0}};
+    else seq_unit_trial <= {1'b0, seq_exp_scaled[SEQ_FP_EXP_W-1:0], seq_ptrial[SEQ_FP_FRAC_W-1:0]};
+  end
+
+  // operands
+  always @(posedge clk) begin
+    case (seq_judge_op)
+      SEQ_OP_LHS: begin
         seq_mul_a <= seq_etrial;
         seq_mul_b <= seq_pref;
       end
-      SEQ_JS_SCALE: begin
+      SEQ_OP_SCALE: begin
         seq_mul_a <= seq_scale;
         seq_mul_b <= seq_eref;
       end
-      SEQ_JS_TOL: begin
-        seq_mul_a <= seq_tol;
-        seq_mul_b <= seq_pref;
-      end
-      SEQ_J_SCALED[SEQ_J_W-1:0]: begin
-        seq_mul_a <= seq_mul_y;
+      SEQ_OP_RHS: begin
+        seq_mul_a <= seq_ref_side;
         seq_mul_b <= seq_ptrial;
+      end
+      SEQ_OP_POW_REF: begin
+        seq_mul_a <= seq_pow_ref;
+        seq_mul_b <= seq_unit_ref;
+      end
+      SEQ_OP_POW_TRIAL: begin
+        seq_mul_a <= seq_pow_trial;
+        seq_mul_b <= seq_unit_trial;
+      end
+      SEQ_OP_LHS_POW: begin
+        seq_mul_a <= seq_trial_side;
+        seq_mul_b <= seq_pow_ref;
+      end
+      SEQ_OP_RHS_POW: begin
+        seq_mul_a <= seq_ref_side;
+        seq_mul_b <= seq_pow_trial;
       end
       default: ;
     endcase
-
-    if (seq_judge_step == SEQ_J_T1[SEQ_J_W-1:0]) seq_error_trial <= seq_mul_y;
-    if (seq_judge_step == SEQ_J_TOL[SEQ_J_W-1:0]) seq_power_tol <= seq_mul_y;
-    if (seq_judge_step == SEQ_J_T2[SEQ_J_W-1:0]) seq_error_limit <= seq_mul_y;
-    if (seq_judge_step == SEQ_J_DIFF[SEQ_J_W-1:0]) seq_power_delta <= seq_add_y[VL_FP_W-2:0];
   end
 
-  // step counter, margin and decision
+  // products
+  always @(posedge clk) begin
+    if (seq_judge_op == SEQ_OP_LHS) begin
+      seq_pow_ref   <= seq_unit_ref;
+      seq_pow_trial <= seq_unit_trial;
+    end
+
+    if (seq_taken) begin
+      case (seq_judge_op)
+        SEQ_OP_LHS, SEQ_OP_LHS_POW: seq_trial_side <= seq_mul_y;
+        SEQ_OP_SCALE, SEQ_OP_RHS, SEQ_OP_RHS_POW: seq_ref_side <= seq_mul_y;
+        SEQ_OP_POW_REF: seq_pow_ref <= seq_mul_y;
+        SEQ_OP_POW_TRIAL: seq_pow_trial <= seq_mul_y;
+        default: ;
+      endcase
+    end
+  end
+
+  // step order
+  always @* begin
+    seq_judge_next = seq_judge_op;
+    if (seq_judge_op == SEQ_OP_CMP) begin
+      seq_judge_next = SEQ_OP_END;
+    end else if (seq_taken) begin
+      case (seq_judge_op)
+        SEQ_OP_LHS: seq_judge_next = SEQ_OP_SCALE;
+        SEQ_OP_SCALE: seq_judge_next = SEQ_OP_RHS;
+        SEQ_OP_RHS: seq_judge_next = seq_low_drive ? SEQ_OP_POW_REF : SEQ_OP_CMP;
+        SEQ_OP_POW_REF: if (seq_pow_left == SEQ_POW_LAST) seq_judge_next = SEQ_OP_POW_TRIAL;
+        SEQ_OP_POW_TRIAL: if (seq_pow_left == SEQ_POW_LAST) seq_judge_next = SEQ_OP_LHS_POW;
+        SEQ_OP_LHS_POW: seq_judge_next = SEQ_OP_RHS_POW;
+        default: seq_judge_next = SEQ_OP_CMP;
+      endcase
+    end
+  end
+
+  // step counters, margin and decision
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_judge_step <= {SEQ_J_W{1'b0}};
-      seq_margin     <= {SEQ_MARGIN_W{1'b0}};
-      seq_power_bad  <= 1'b0;
-      seq_error_rose <= 1'b0;
+      seq_judge_op    <= SEQ_OP_LHS;
+      seq_judge_phase <= {SEQ_PHASE_W{1'b0}};
+      seq_pow_left    <= SEQ_POW_LOAD;
+      seq_margin      <= {SEQ_MARGIN_W{1'b0}};
+      seq_power_bad   <= 1'b0;
+      seq_error_rose  <= 1'b0;
     end else begin
-      if (seq_engine_state == VL_ENGINE_JUDGE && !seq_judged)
-        seq_judge_step <= seq_judge_step + 1'b1;
-      else seq_judge_step <= {SEQ_J_W{1'b0}};
+      if (seq_engine_state == VL_ENGINE_JUDGE && !seq_drain) begin
+        seq_judge_op <= seq_judge_next;
+        if (seq_taken) seq_judge_phase <= {SEQ_PHASE_W{1'b0}};
+        else if (seq_judge_op < SEQ_OP_CMP) seq_judge_phase <= seq_judge_phase + 1'b1;
+        if (seq_taken && seq_judge_next != seq_judge_op) seq_pow_left <= SEQ_POW_LOAD;
+        else if (seq_taken) seq_pow_left <= seq_pow_left - 1'b1;
+      end else begin
+        seq_judge_op    <= SEQ_OP_LHS;
+        seq_judge_phase <= {SEQ_PHASE_W{1'b0}};
+        seq_pow_left    <= SEQ_POW_LOAD;
+      end
 
       if (seq_store_eval) seq_margin <= seq_margin_in;
 
-      if (seq_judge_step == SEQ_J_CMP[SEQ_J_W-1:0]) begin
-        seq_power_bad  <= fp_greater({1'b0, seq_power_delta}, seq_power_tol);
-        seq_error_rose <= fp_greater(seq_error_trial, seq_error_limit);
+      // The adder settled on the stored powers several products ago.
+      if (seq_judge_op == SEQ_OP_CMP) begin
+        seq_power_bad  <= fp_greater({1'b0, seq_add_y[VL_FP_W-2:0]}, seq_eighth);
+        seq_error_rose <= fp_greater(seq_trial_side, seq_ref_side);
       end
     end
   end
