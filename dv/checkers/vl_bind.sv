@@ -13,7 +13,11 @@ bind vl_act vl_act_chk #(
     .DPD_MEMORY(DPD_MEMORY)
 ) u_act_chk (.*);
 
-bind vl_reg vl_reg_chk #(.NUM_CARRIERS(NUM_CARRIERS)) u_reg_chk (.*);
+bind vl_reg vl_reg_chk #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .DPD_ORDER   (DPD_ORDER),
+    .DPD_MEMORY  (DPD_MEMORY)
+) u_reg_chk (.*);
 
 bind vl_seq vl_seq_chk #(.DPD_ORDER(DPD_ORDER)) u_seq_chk (.*);
 

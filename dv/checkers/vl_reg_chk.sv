@@ -2,7 +2,9 @@
 // vl_reg_chk.sv : bound assertions for the APB register file
 // ============================================================================
 module vl_reg_chk #(
-    parameter int NUM_CARRIERS = 8
+    parameter int NUM_CARRIERS = 8,
+    parameter int DPD_ORDER    = 7,
+    parameter int DPD_MEMORY   = 4
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -10,6 +12,8 @@ module vl_reg_chk #(
     input logic                       penable,
     input logic                       pwrite,
     input logic [               11:0] paddr,
+    input logic [               31:0] pwdata,
+    input logic [                3:0] pstrb,
     input logic                       pready,
     input logic [               31:0] prdata,
     input logic                       pslverr,
@@ -73,8 +77,25 @@ module vl_reg_chk #(
 
   wire chk_access = psel && penable;
 
-  wire chk_effect = reg_cmd_commit || reg_cmd_swap || reg_coef_wr_en ||
-      (|reg_status_clr) || (|reg_cnt_clr);
+  wire chk_first = chk_access && !pready && !reg_cap_wait;
+  wire chk_early = reg_cmd_commit || reg_cmd_swap || reg_coef_wr_en;
+  wire chk_late = (|reg_status_clr) || (|reg_cnt_clr);
+
+  // writes judged in the first access cycle
+  wire [11:0] chk_addr = {paddr[11:2], 2'b00};
+  wire [11:0] chk_car_offset = chk_addr - VL_ADDR_CAR_BASE;
+  wire [11:0] chk_coef_offset = chk_addr - VL_ADDR_COEF_BANK0;
+  wire chk_sel_cmd = chk_addr == VL_ADDR_CMD;
+  wire chk_sel_shadow = chk_addr >= VL_ADDR_CAR_BASE &&
+      int'(chk_car_offset) < NUM_CARRIERS * int'(VL_CAR_STRIDE) &&
+      (chk_car_offset[4:0] == VL_CAR_SH_FREQ || chk_car_offset[4:0] == VL_CAR_SH_CFG ||
+       chk_car_offset[4:0] == VL_CAR_SH_BUDGET);
+  wire chk_coef_bank = chk_coef_offset[9];
+  wire chk_sel_coef = chk_addr >= VL_ADDR_COEF_BANK0 && chk_addr < VL_ADDR_COEF_BANK1 + 12'h200 &&
+      int'(chk_coef_offset[8:5]) < DPD_ORDER && int'(chk_coef_offset[4:2]) < DPD_MEMORY;
+  wire chk_commit_req = pstrb[0] && pwdata[VL_CMD_COMMIT];
+  wire chk_swap_req = pstrb[0] && pwdata[VL_CMD_SWAP];
+  wire chk_cmd_ok = !(chk_commit_req && seq_commit_pending) && !(chk_swap_req && !seq_swap_ok);
 
   wire [NUM_CARRIERS*CHK_CAR_W-1:0] chk_shadow = {
     reg_sh_freq, reg_sh_class, reg_sh_budget, reg_sh_enable
@@ -109,6 +130,7 @@ module vl_reg_chk #(
   // ---------------------------------------------------------------------------
   logic chk_first_prev;
   logic chk_wait_prev;
+  logic chk_early_prev;
   logic chk_step_read_ok;
   logic [NUM_CARRIERS*CHK_CAR_W-1:0] chk_shadow_prev;
   logic [NUM_CARRIERS*CHK_CAR_W-1:0] chk_active_prev;
@@ -117,6 +139,7 @@ module vl_reg_chk #(
   always_ff @(posedge clk) begin
     chk_first_prev  <= chk_access && !pready && !reg_cap_wait;
     chk_wait_prev   <= chk_access && !pready && reg_cap_wait;
+    chk_early_prev  <= chk_early;
     chk_shadow_prev <= chk_shadow;
     chk_active_prev <= chk_active;
     chk_global_prev <= chk_global;
@@ -156,21 +179,65 @@ module vl_reg_chk #(
   // Refused transfers
   // ---------------------------------------------------------------------------
   a_error_no_effect :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> !chk_effect)
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> !chk_late && !chk_early_prev)
   else $error("a refused transfer issued a command, clear or coefficient write");
 
   a_error_keeps_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pready && pslverr |=> chk_shadow == chk_shadow_prev && chk_global == chk_global_prev)
+      pready && pslverr |-> chk_shadow == chk_shadow_prev ##1
+      chk_shadow == chk_shadow_prev && chk_global == chk_global_prev)
   else $error("a refused transfer changed a register");
 
-  a_effect_on_accepted_write :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_effect |-> pready && pwrite && !pslverr)
-  else $error("command or clear outside the completing cycle of an accepted write");
+  a_late_effect_on_accepted_write :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_late |-> pready && pwrite && !pslverr)
+  else $error("clear outside the completing cycle of an accepted write");
+
+  a_early_effect_when_judged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_early |-> chk_first && pwrite ##1 pready && !pslverr)
+  else $error("command or coefficient write outside the first cycle of an accepted write");
 
   a_pulses_single :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_effect |=> !chk_effect)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_early |=> !chk_early) and (chk_late |=> !chk_late))
   else $error("command or clear held for more than one cycle");
+
+  // ---------------------------------------------------------------------------
+  // Decisions on the state of the judging cycle
+  // ---------------------------------------------------------------------------
+  // Each of these writes is decided on the sequencer state of its first
+  // access cycle and acts at the edge that ends it, so the decision, the
+  // effect and pslverr in the completing cycle always agree.
+  a_cmd_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_first && pwrite && chk_sel_cmd |->
+      reg_cmd_commit == (chk_cmd_ok && chk_commit_req) &&
+      reg_cmd_swap == (chk_cmd_ok && chk_swap_req) ##1 pslverr == !$past(
+      chk_cmd_ok
+  ))
+  else $error("CMD not decided on the state of its first access cycle");
+
+  a_coef_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_first && pwrite && chk_sel_coef |->
+      reg_coef_wr_en == seq_coef_wr_ok[chk_coef_bank] && reg_coef_wr_bank == chk_coef_bank ##1
+      pslverr == !$past(
+      seq_coef_wr_ok[chk_coef_bank]
+  ))
+  else $error("coefficient write not decided on the state of its first access cycle");
+
+  a_shadow_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_first && pwrite && chk_sel_shadow |=> pslverr == $past(
+      seq_commit_pending
+  ))
+  else $error("shadow write not decided on COMMIT_PEND of its first access cycle");
+
+  a_shadow_changes_when_judged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(chk_first && pwrite && chk_sel_shadow && !seq_commit_pending) |=>
+      chk_shadow == chk_shadow_prev)
+  else $error("shadow register changed other than at the edge of an accepted shadow write");
 
   // ---------------------------------------------------------------------------
   // Commit and banks

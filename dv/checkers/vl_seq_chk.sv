@@ -267,6 +267,12 @@ module vl_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_swap |-> seq_swap_ok)
   else $error("host swap taken while not allowed");
 
+  // A swap is judged on the state of the cycle in which it acts, so it can
+  // never meet an engine request.
+  a_host_swap_acts_when_judged :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_swap |-> seq_host_swap)
+  else $error("accepted host swap did not act at the edge where it was judged");
+
   a_host_swap_loses :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_host_swap |-> reg_cmd_swap && !chk_rollback && !seq_trial_accept && !seq_trial_swap)
@@ -295,8 +301,8 @@ module vl_seq_chk #(
 
   a_host_loaded_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_coef_wr_en && !nwt_coef_wr_en |=> seq_host_loaded[chk_wr_bank_prev])
-  else $error("host-loaded flag not set by a host write");
+      reg_coef_wr_en |-> !nwt_coef_wr_en ##1 seq_host_loaded[chk_wr_bank_prev])
+  else $error("host-loaded flag not set at the edge of a host write, or the engine wrote too");
 
   a_host_loaded_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) nwt_coef_wr_en |=> !seq_host_loaded[$past(

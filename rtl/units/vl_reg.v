@@ -309,6 +309,7 @@ module vl_reg #(
   reg  [REG_WORD_W-1:0] reg_rd_value;
   wire [REG_WORD_W-1:0] reg_merged = merge_strobed(reg_rd_value, pwdata, pstrb);
   wire                  reg_wr_go = psel & penable & pready & pwrite & ~pslverr;
+  wire                  reg_wr_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,7 +385,7 @@ module vl_reg #(
       reg  [ VL_CLASS_W-1:0] reg_act_class_q;
       reg  [VL_BUDGET_W-1:0] reg_act_budget_q;
       reg                    reg_act_enable_q;
-      wire                   reg_wr_car = reg_wr_go && reg_in_car && (reg_car_sel == car);
+      wire                   reg_wr_car = reg_wr_ok && reg_in_car && (reg_car_sel == car);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -605,37 +606,39 @@ module vl_reg #(
   wire reg_first_cycle = reg_access & ~reg_cap_wait;
   wire reg_cap_ready = reg_access & reg_cap_wait & (reg_cap_got | cap_rd_valid);
 
-  // Decisions are taken in the first access cycle and registered for the
-  // completing one. Nothing that they depend on can change at the edge
-  // between, except a commit applied there, which is allowed for here.
-  wire reg_pending_next = seq_commit_pending & ~seq_commit_apply;
+  // Commands, shadow and coefficient writes are judged on the sequencer
+  // state of the first access cycle and act at the edge that ends it, since
+  // the engine may change that state by the completing edge.
   wire reg_commit_req = reg_wr_ones[VL_CMD_COMMIT];
   wire reg_swap_req = reg_wr_ones[VL_CMD_SWAP];
-  wire reg_cmd_refused = (reg_commit_req & reg_pending_next) | (reg_swap_req & ~seq_swap_ok);
+  wire reg_cmd_refused = (reg_commit_req & seq_commit_pending) | (reg_swap_req & ~seq_swap_ok);
 
   // A CAP_DATA read that reaches the one-wait-state path was refused at setup.
   wire reg_rd_refused = reg_sel_cap_data | (reg_in_step & ~reg_engine_idle);
 
   wire reg_error = ~reg_hit | (~pwrite & reg_rd_refused) |
-      (pwrite & (reg_read_only | (reg_sel_shadow & reg_pending_next) |
+      (pwrite & (reg_read_only | (reg_sel_shadow & seq_commit_pending) |
                  (reg_sel_cmd & reg_cmd_refused) |
                  (reg_in_coef & ~seq_coef_wr_ok[reg_coef_bank])));
 
-  wire reg_wr_ok = reg_first_cycle & pwrite & ~reg_error;
+  assign reg_wr_ok = reg_first_cycle & pwrite & ~reg_error;
+
+  always @* begin
+    reg_cmd_commit    = reg_wr_ok & reg_sel_cmd & reg_commit_req;
+    reg_cmd_swap      = reg_wr_ok & reg_sel_cmd & reg_swap_req;
+    reg_coef_wr_en    = reg_wr_ok & reg_in_coef;
+    reg_coef_wr_bank  = reg_coef_bank;
+    reg_coef_wr_index = reg_coef_index;
+    reg_coef_wr_data  = reg_merged;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pready            <= 1'b0;
-      pslverr           <= 1'b0;
-      prdata            <= {REG_WORD_W{1'b0}};
-      reg_cmd_commit    <= 1'b0;
-      reg_cmd_swap      <= 1'b0;
-      reg_status_clr    <= {VL_NUM_STATUS{1'b0}};
-      reg_cnt_clr       <= {VL_NUM_CNT{1'b0}};
-      reg_coef_wr_en    <= 1'b0;
-      reg_coef_wr_bank  <= 1'b0;
-      reg_coef_wr_index <= {VL_COEF_AW{1'b0}};
-      reg_coef_wr_data  <= {REG_WORD_W{1'b0}};
+      pready         <= 1'b0;
+      pslverr        <= 1'b0;
+      prdata         <= {REG_WORD_W{1'b0}};
+      reg_status_clr <= {VL_NUM_STATUS{1'b0}};
+      reg_cnt_clr    <= {VL_NUM_CNT{1'b0}};
     end else begin
       pready  <= reg_first_cycle | reg_cap_ready;
       pslverr <= reg_first_cycle & reg_error;
@@ -643,19 +646,10 @@ module vl_reg #(
       else if (reg_first_cycle & ~pwrite & ~reg_error) prdata <= reg_rd_value;
       else prdata <= {REG_WORD_W{1'b0}};
 
-      reg_cmd_commit <= reg_wr_ok & reg_sel_cmd & reg_commit_req;
-      reg_cmd_swap <= reg_wr_ok & reg_sel_cmd & reg_swap_req;
       reg_status_clr <= (reg_wr_ok & reg_sel_status) ? reg_wr_ones[VL_NUM_STATUS-1:0] :
                                                        {VL_NUM_STATUS{1'b0}};
       reg_cnt_clr    <= (reg_wr_ok & reg_in_cnt) ?
           ({{(VL_NUM_CNT - 1) {1'b0}}, 1'b1} << reg_cnt_sel) : {VL_NUM_CNT{1'b0}};
-
-      reg_coef_wr_en <= reg_wr_ok & reg_in_coef;
-      if (reg_wr_ok & reg_in_coef) begin
-        reg_coef_wr_bank  <= reg_coef_bank;
-        reg_coef_wr_index <= reg_coef_index;
-        reg_coef_wr_data  <= reg_merged;
-      end
     end
   end
 
