@@ -274,3 +274,60 @@ def short_runs(runs, capture, mode_changes, lo, hi):
         if not len(near):
             found.append(run)
     return found
+
+
+# =============================================================================
+# Judgement of an evaluation pair (7.5 step 6)
+# =============================================================================
+ACCEPT = "accept"
+ROLLBACK = "rollback"
+REPEAT = "repeat"
+MARGIN_ONE = 65536
+NORMAL_MIN = np.float32(2.0 ** -126)
+
+
+def flush(value):
+    """Binary32 value with a subnormal result read as zero."""
+    value = np.float32(value)
+    return np.float32(0.0) if abs(value) < NORMAL_MIN else value
+
+
+def binary32_value(bits):
+    return flush(np.array(bits & 0xFFFFFFFF, dtype=np.uint32).view(np.float32))
+
+
+def multiply(first, second):
+    with np.errstate(over="ignore", under="ignore"):
+        return flush(np.float32(first) * np.float32(second))
+
+
+def power_of(base, exponent):
+    result = base
+    for _ in range(exponent - 1):
+        result = multiply(result, base)
+    return result
+
+
+def drive_weights(p_ref, p_trial, order):
+    """A and B of the judgement, from the binary exponent of P_r."""
+    if p_trial >= p_ref:
+        return np.float32(1.0), np.float32(1.0)
+    _, exponent = np.frexp(p_ref)
+    scale = np.float32(2.0) ** np.float32(-(int(exponent) - 1))
+    return (power_of(multiply(p_ref, scale), order - 1),
+            power_of(multiply(p_trial, scale), order - 1))
+
+
+def judge(e_ref, e_trial, p_ref, p_trial, margin, order):
+    """Outcome of a pair from the binary32 words of ADP_EREF, ADP_ETRIAL, ADP_PREF and ADP_PTRIAL."""
+    e_ref, e_trial = binary32_value(e_ref), binary32_value(e_trial)
+    p_ref, p_trial = binary32_value(p_ref), binary32_value(p_trial)
+    with np.errstate(over="ignore", under="ignore"):
+        change = flush(p_trial - p_ref)
+        if abs(change) > multiply(p_ref, np.float32(0.125)):
+            return REPEAT
+    weight_ref, weight_trial = drive_weights(p_ref, p_trial, order)
+    factor = np.float32(1.0) + np.float32(margin / MARGIN_ONE)
+    trial_side = multiply(multiply(e_trial, p_ref), weight_ref)
+    reference_side = multiply(multiply(multiply(factor, e_ref), p_trial), weight_trial)
+    return ROLLBACK if trial_side > reference_side else ACCEPT

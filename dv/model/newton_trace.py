@@ -4,13 +4,15 @@
 
 import numpy as np
 
+from adaptation import judge
 from newton_ref import (
     HISTORY, TARGET_DB, StepCheck, StepError, binary32_bits, candidate, from_binary32,
     to_signed,
 )
 from readback import (
-    ADDR_ADP_CFG, ADDR_ADP_GINV, ADDR_ADP_LAMBDA, ADDR_ADP_PTRIAL, ADDR_ADP_ETRIAL,
-    ADDR_ADP_STAT, ADDR_STATE, MEMORY_ALIGNED, MEMORY_U, Readback,
+    ADDR_ADP_CFG, ADDR_ADP_EREF, ADDR_ADP_GINV, ADDR_ADP_LAMBDA, ADDR_ADP_PREF,
+    ADDR_ADP_PTRIAL, ADDR_ADP_ETRIAL, ADDR_ADP_STAT, ADDR_STATE, MEMORY_ALIGNED, MEMORY_U,
+    Readback,
 )
 
 # -----------------------------------------------------------------------------
@@ -20,6 +22,7 @@ STAT_HALVINGS_SHIFT = 16
 STAT_HALVINGS_MASK = 0xF
 STATE_COMMIT_SHIFT = 5
 MU_MASK = 0xFFFF
+MARGIN_SHIFT = 16
 SHOWN_COEFFICIENTS = 4
 
 
@@ -39,6 +42,10 @@ def check_segment(segment, params, readback=None):
     for point in segment.checkpoints:
         check_point(segment, params, readback, point, previous, result)
         previous = point.edge
+    previous = -1
+    for judgement in segment.judgements:
+        check_judgement(segment, params, readback, judgement, previous, result)
+        previous = judgement.edge
     return result
 
 
@@ -153,3 +160,27 @@ def check_powers(readback, point, previous, step, where, result):
         else:
             result.faults.append((point.edge, "%s at %s expected %08x (%d) seen %08x (%g)"
                                   % (name, where, expected, exact, seen, from_binary32(seen))))
+
+
+# -----------------------------------------------------------------------------
+# Outcome of an evaluation pair against the judgement rule
+# -----------------------------------------------------------------------------
+def check_judgement(segment, params, readback, judgement, previous, result):
+    where = "segment %d edge %d" % (segment.index, judgement.edge)
+    names = ("ADP_EREF", "ADP_ETRIAL", "ADP_PREF", "ADP_PTRIAL")
+    words = [readback.last_read(addr, judgement.edge, previous)
+             for addr in (ADDR_ADP_EREF, ADDR_ADP_ETRIAL, ADDR_ADP_PREF, ADDR_ADP_PTRIAL)]
+    missing = [name for name, value in zip(names, words) if value is None]
+    if missing:
+        result.uncovered.append((judgement.edge, "judgement at %s: %s not read before it"
+                                 % (where, ", ".join(missing))))
+        return
+    margin = readback.value_at(ADDR_ADP_CFG, judgement.edge) >> MARGIN_SHIFT
+    expected = judge(*words, margin, params.order)
+    result.checked += 1
+    values = "E_r %08x E_t %08x P_r %08x P_t %08x MARGIN %d K %d" % (*words, margin, params.order)
+    if expected == judgement.outcome:
+        result.lines.append("JUDGE %s: %s as the rule gives (%s)" % (where, expected, values))
+    else:
+        result.faults.append((judgement.edge, "pair judged at %s gave %s, the rule gives %s (%s)"
+                              % (where, judgement.outcome, expected, values)))

@@ -86,7 +86,7 @@ ENGINE_REGISTERS = {
 COUNTER_NAMES = (
     "UNDERFLOW", "UNSERVED1", "UNSERVED2", "LIM_CLIP", "REJ_CLIP", "REJ_GAP",
     "REJ_UFLOW", "REJ_BYPASS", "REJ_CORR", "REJ_GAIN", "ROLLBACK", "ACCEPT",
-    "ITER", "SOLVE_FAIL",
+    "ITER", "SOLVE_FAIL", "RESTORE",
 )
 CNT_UNDERFLOW = 0
 CNT_UNSERVED1 = 1
@@ -366,7 +366,13 @@ class ControlModel:
     # Commit state seen at an edge
     # -------------------------------------------------------------------------
     def pending(self, edge):
-        return any(commit.edge <= edge < commit.apply_edge for commit in self.commits)
+        """COMMIT_PEND after edge: set by the command at the end of its first access cycle."""
+        return any(commit.edge - 1 <= edge < commit.apply_edge for commit in self.commits)
+
+    def judged_pending(self, record):
+        # A refusable write is judged in its first access cycle, which sees
+        # the state left by the edge before it.
+        return self.pending(record.edge - 2)
 
     def applied(self, edge):
         done = [commit for commit in self.commits if commit.apply_edge <= edge]
@@ -478,7 +484,7 @@ class ControlModel:
         carrier, offset = where
         if offset >= 0x0C:
             return 1, "read-only carrier register"
-        if self.pending(record.edge - 1):
+        if self.judged_pending(record):
             return 1, "shadow write while COMMIT_PEND"
         field = offset // 4
         old = self.shadow[carrier][field]
@@ -519,7 +525,7 @@ class ControlModel:
         bits = record.data & strobe_mask(record.strobe) & (CMD_COMMIT | CMD_SWAP)
         edge = record.edge
         refused = []
-        if bits & CMD_COMMIT and self.pending(edge - 1):
+        if bits & CMD_COMMIT and self.judged_pending(record):
             refused.append("COMMIT while COMMIT_PEND")
         unsure = False
         if bits & CMD_SWAP:

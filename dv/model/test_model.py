@@ -5,10 +5,13 @@
 import numpy as np
 import pytest
 
+import struct
+
 import check_trace
 import newton_ref
 import registers
 from actuator import basis_terms, identity_set, volterra
+from adaptation import judge
 from cfr import Contexts, run_pass
 from fixedpoint import cordic_vector
 from pulse import carrier_weights, composite_pulse, full_pulse
@@ -123,7 +126,8 @@ RESET_TABLE = {
     0x020: 0x00000000, 0x024: 0x00000000, 0x028: 0x00000000, 0x02C: 0x01000008,
     0x030: 0x7FFF0100, 0x040: 0x0CCD4000, 0x044: 0x00008000, 0x048: 0x00040201,
     0x04C: 0x00000080, 0x050: 0x80208000, 0x054: 0x00000000, 0x058: 0x00000000,
-    0x05C: 0x00000000, 0x080: 0x00000000, 0x0B4: 0x00000000, 0x100: 0x00000000,
+    0x05C: 0x00000000, 0x080: 0x00000000, 0x0B4: 0x00000000, 0x0B8: 0x00000000,
+    0x100: 0x00000000,
     0x1F8: 0x00000000, 0x400: 0x00004000, 0x404: 0x00000000, 0x600: 0x00000000,
     0x800: 0x00000000,
 }
@@ -153,10 +157,11 @@ def test_register_reset_values():
 
 def test_unmapped_and_read_only_give_pslverr():
     params = Params(carriers=2, order=3, memory=1)
-    records = [read(3, 0x034), read(6, 0x140), read(9, 0x404), write(12, 0x000, 1),
+    records = [read(3, 0x034), read(6, 0x140), read(9, 0x404), read(10, 0x0BC),
+               write(12, 0x000, 1),
                write(15, 0x10C, 1), write(18, 0x018, 1)]
     control = control_with(records, params)
-    assert [err for _, err, _ in control.reads] == [1, 1, 1]
+    assert [err for _, err, _ in control.reads] == [1, 1, 1, 1]
     assert [err for _, err, _ in control.writes] == [1, 1, 1]
 
 
@@ -193,9 +198,9 @@ def test_status_set_wins_over_clear():
 def test_commit_refuses_shadow_writes_until_apply():
     records = [write(2, 0x010, 10), write(5, 0x104, 1), write(8, 0x108, 100),
                write(11, 0x00C, 1), write(14, 0x104, 0), write(17, 0x00C, 1),
-               write(1023, 0x100, 7), write(1024, 0x100, 7)]
+               write(1023, 0x100, 7), write(1024, 0x100, 7), write(1027, 0x100, 7)]
     control = ControlModel(Params(), records, 5000, decisions=[0]).run()
-    assert [err for _, err, _ in control.writes] == [0, 0, 0, 0, 1, 1, 1, 0]
+    assert [err for _, err, _ in control.writes] == [0, 0, 0, 0, 1, 1, 1, 1, 0]
     assert control.commits[0].candidates == [1024, 2048, 3072, 4096]
     assert control.commits[0].weights[0] == 16384
 
@@ -846,3 +851,157 @@ def test_engine_wait_may_show_after_a_short_adapt_enable():
     state = [control.expect_read(record, payload, {}, table) for record, _, payload in control.reads]
     assert state[0].accepts(loaded | waiting) and state[2].accepts(loaded)
     assert not state[2].accepts(loaded | waiting)
+
+
+# -----------------------------------------------------------------------------
+# Judgement of an evaluation pair
+# -----------------------------------------------------------------------------
+def f32(value):
+    return struct.unpack("<f", struct.pack("<f", value))[0]
+
+
+def bits(value):
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+def judge_by_struct(e_ref, e_trial, p_ref, p_trial, margin, order):
+    """Second reading of the rule: Python floats, each result rounded through struct."""
+    if abs(f32(p_trial - p_ref)) > f32(p_ref / 8):
+        return "repeat"
+    weight_ref = weight_trial = 1.0
+    if p_trial < p_ref:
+        exponent = 0
+        while 2.0 ** (exponent + 1) <= p_ref:
+            exponent += 1
+        base_ref, base_trial = p_ref / 2.0 ** exponent, p_trial / 2.0 ** exponent
+        weight_ref, weight_trial = base_ref, base_trial
+        for _ in range(order - 2):
+            weight_ref = f32(weight_ref * base_ref)
+            weight_trial = f32(weight_trial * base_trial)
+    factor = 1.0 + margin / 65536.0
+    trial = f32(f32(e_trial * p_ref) * weight_ref)
+    reference = f32(f32(f32(factor * e_ref) * p_trial) * weight_trial)
+    return "rollback" if trial > reference else "accept"
+
+
+def judged(e_ref, e_trial, p_ref, p_trial, margin=3277, order=7):
+    return judge(bits(e_ref), bits(e_trial), bits(p_ref), bits(p_trial), margin, order)
+
+
+def test_judgement_power_guard_at_both_bounds():
+    p_ref = f32(3.0 * 2.0 ** 33)
+    high = p_ref * 9 / 8
+    low = p_ref * 7 / 8
+    above = np.nextafter(np.float32(high), np.float32(np.inf))
+    below = np.nextafter(np.float32(low), np.float32(0))
+    assert judged(1000.0, 1000.0, p_ref, high) == "accept"
+    assert judged(1000.0, 1000.0, p_ref, float(above)) == "repeat"
+    assert judged(1000.0, 1000.0, p_ref, low, order=3) == "rollback"
+    assert judged(1000.0, 700.0, p_ref, low, order=3) == "accept"
+    assert judged(1000.0, 700.0, p_ref, float(below), order=3) == "repeat"
+
+
+def test_judgement_trial_above_reference_drive_takes_linear_growth():
+    p_ref = f32(1.5e9)
+    p_trial = f32(1.1 * 1.5e9)
+    for order in (3, 7, 9):
+        assert judged(1000.0, 1040.0, p_ref, p_trial, order=order) == "accept"
+        assert judged(1000.0, 1200.0, p_ref, p_trial, order=order) == "rollback"
+
+
+def test_judgement_trial_below_reference_drive_takes_order_k_growth():
+    p_ref = f32(1.5e9)
+    p_trial = f32(0.9 * 1.5e9)
+    # the old rule, without A and B, accepts all three
+    expected = {3: ("rollback", "accept", "accept"),
+                7: ("rollback", "rollback", "accept"),
+                9: ("rollback", "rollback", "rollback")}
+    for order, outcomes in expected.items():
+        seen = tuple(judged(1000.0, e_trial, p_ref, p_trial, order=order)
+                     for e_trial in (900.0, 700.0, 450.0))
+        assert seen == outcomes, order
+
+
+def test_judgement_boundary_is_strict():
+    p_ref = f32(2.0 ** 40)
+    assert judged(1000.0, 1000.0, p_ref, p_ref, margin=0) == "accept"
+    above = float(np.nextafter(np.float32(1000.0), np.float32(np.inf)))
+    assert judged(1000.0, above, p_ref, p_ref, margin=0) == "rollback"
+    factor = 1.0 + 3277 / 65536.0
+    limit = f32(factor * 1000.0)
+    assert judged(1000.0, limit, p_ref, p_ref) == "accept"
+    assert judged(1000.0, float(np.nextafter(np.float32(limit), np.float32(np.inf))),
+                  p_ref, p_ref) == "rollback"
+
+
+def test_judgement_matches_a_second_reading_in_binary32():
+    rng = np.random.default_rng(11)
+    differ_from_double = 0
+    for _ in range(4000):
+        order = int(rng.choice((3, 5, 7, 9)))
+        margin = int(rng.integers(0, 65536))
+        p_ref = f32(float(rng.uniform(1e6, 1e12)))
+        p_trial = f32(p_ref * float(rng.uniform(0.86, 1.14)))
+        e_ref = f32(float(rng.uniform(1e2, 1e9)))
+        ratio = float(rng.uniform(0.3, 3.0))
+        e_trial = f32(e_ref * ratio)
+        if rng.integers(0, 4) == 0:
+            # near the boundary, where binary32 rounding decides
+            a = (p_ref / p_trial) ** (order - 1) if p_trial < p_ref else 1.0
+            e_trial = f32((1 + margin / 65536) * e_ref * p_trial / (p_ref * a))
+        model = judged(e_ref, e_trial, p_ref, p_trial, margin, order)
+        assert model == judge_by_struct(e_ref, e_trial, p_ref, p_trial, margin, order)
+        if model != "repeat":
+            a = (p_ref / p_trial) ** (order - 1) if p_trial < p_ref else 1.0
+            exact = "rollback" if e_trial * a > (1 + margin / 65536) * e_ref * p_trial / p_ref \
+                else "accept"
+            differ_from_double += model != exact
+    assert differ_from_double > 0
+
+
+def test_judgement_reads_subnormal_words_as_zero():
+    assert judge(0x00000001, 0x00400000, bits(1e9), bits(1e9), 0, 7) == "accept"
+
+
+def judgement_trace(tmp_path, outcome, words, margin=None):
+    params = Params()
+    steps = [(20, "W", 0x008, 0x11, 0xF)]
+    reads = []
+    edge = 40
+    if margin is not None:
+        steps.append((edge, "W", 0x040, (margin << 16) | 0x4000, 0xF))
+        edge += 3
+    for addr, value in zip((0x058, 0x05C, 0x064, 0x068), words):
+        steps.append((edge, "R", addr, 0, 0))
+        reads.append(value)
+        edge += 3
+    x_i, x_q = random_samples(2000, 3000.0)
+    segment = generate(params, x_i, x_q, np.ones(2000, dtype=bool), steps, read_data=reads)
+    path = tmp_path / "judge.trace"
+    write_trace(path, segment, params, {"test": "judge", "slots": 2000},
+                additions={edge: ["J %d %s" % (edge, outcome)]})
+    return str(path)
+
+
+def test_judgement_records_are_checked(tmp_path, capsys):
+    words = [bits(1000.0), bits(700.0), bits(f32(1.5e9)), bits(f32(0.9 * 1.5e9))]
+    assert check_trace.main([judgement_trace(tmp_path, "rollback", words)]) == 0
+    assert "JUDGE" in capsys.readouterr().out
+    assert check_trace.main([judgement_trace(tmp_path, "accept", words), "--quiet"]) == 1
+    assert check_trace.main([judgement_trace(tmp_path, "accept", words, margin=0xC000),
+                             "--quiet"]) == 0
+    words[3] = bits(f32(0.85 * 1.5e9))
+    assert check_trace.main([judgement_trace(tmp_path, "repeat", words), "--quiet"]) == 0
+    assert check_trace.main([judgement_trace(tmp_path, "rollback", words[:3]), "--quiet"]) == 2
+
+
+def test_restore_counter_is_mapped_and_cleared_by_a_write():
+    records = [read(3, 0x0B8), write(6, 0x0B8, 0, 0x1), read(9, 0x0B8)]
+    control = control_with(records)
+    assert [err for _, err, _ in control.reads] == [0, 0]
+    assert [err for _, err, _ in control.writes] == [0]
+    restore = registers.COUNTER_NAMES.index("RESTORE")
+    assert 0x080 + 4 * restore == 0x0B8
+    assert control.counter_clears[restore] == [6]
+    adapting = control_with([write(3, 0x008, 0x11), read(6, 0x0B8)])
+    assert adapting.unchecked["engine counter reads"] == 1

@@ -12,6 +12,7 @@ import numpy as np
 INPUT_FIELDS = 5
 DAC_FIELDS = 4
 CHECKPOINT_KINDS = ("step", "eval")
+OUTCOMES = ("accept", "rollback", "repeat")
 TARGET_OPS = ("<", "<=")
 SAMPLE_MIN = -32768
 SAMPLE_MAX = 32767
@@ -40,6 +41,15 @@ class Checkpoint:
     def __init__(self, edge, kind, line):
         self.edge = edge
         self.kind = kind
+        self.line = line
+
+
+class Judgement:
+    __slots__ = ("edge", "outcome", "line")
+
+    def __init__(self, edge, outcome, line):
+        self.edge = edge
+        self.outcome = outcome
         self.line = line
 
 
@@ -76,6 +86,7 @@ class Segment:
         self.plant_lines = []
         self.apb = []
         self.checkpoints = []
+        self.judgements = []
         self.windows = []
         self.targets = []
         self.reset_edge = None
@@ -263,6 +274,11 @@ def read_trace(path):
                     raise TraceError("malformed N record")
                 edge = _number(fields[1])
                 segment.checkpoints.append(Checkpoint(edge, fields[2], number))
+            elif tag == "J":
+                if segment is None or len(fields) != 3 or fields[2] not in OUTCOMES:
+                    raise TraceError("malformed J record")
+                edge = _number(fields[1])
+                segment.judgements.append(Judgement(edge, fields[2], number))
             elif tag == "M":
                 if segment is None or len(fields) != 4:
                     raise TraceError("malformed M record")

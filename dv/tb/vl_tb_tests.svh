@@ -189,7 +189,8 @@ class vl_tests extends vl_env;
       end
     end while (err);
 
-    frame_start = ((refused_edge + frame_length) / frame_length) * frame_length;
+    // a write judged in the cycle that ends at edge F-1 completes at F and is refused
+    frame_start = ((refused_edge - 1 + frame_length) / frame_length) * frame_length;
     if (frame_start > master.done_edge)
       tb_error($sformatf("no frame start between refused write at %0d and accepted write at %0d",
                          refused_edge, master.done_edge));
