@@ -96,6 +96,7 @@ module vl_reg_chk #(
   wire chk_commit_req = pstrb[0] && pwdata[VL_CMD_COMMIT];
   wire chk_swap_req = pstrb[0] && pwdata[VL_CMD_SWAP];
   wire chk_cmd_ok = !(chk_commit_req && seq_commit_pending) && !(chk_swap_req && !seq_swap_ok);
+  wire chk_coef_ok = seq_coef_wr_ok[chk_coef_bank];
 
   wire [NUM_CARRIERS*CHK_CAR_W-1:0] chk_shadow = {
     reg_sh_freq, reg_sh_class, reg_sh_budget, reg_sh_enable
@@ -220,9 +221,9 @@ module vl_reg_chk #(
   a_coef_decision :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_first && pwrite && chk_sel_coef |->
-      reg_coef_wr_en == seq_coef_wr_ok[chk_coef_bank] && reg_coef_wr_bank == chk_coef_bank ##1
+      reg_coef_wr_en == chk_coef_ok && reg_coef_wr_bank == chk_coef_bank ##1
       pslverr == !$past(
-      seq_coef_wr_ok[chk_coef_bank]
+      chk_coef_ok
   ))
   else $error("coefficient write not decided on the state of its first access cycle");
 
