@@ -1,7 +1,9 @@
 // ============================================================================
 // vl_seq_chk.sv : bound assertions for frames, banks, adaptation and status
 // ============================================================================
-module vl_seq_chk (
+module vl_seq_chk #(
+    parameter int DPD_ORDER = 7
+) (
     input logic             clk,
     input logic             rst_n,
     input logic [      4:0] reg_frame_log2,
@@ -11,7 +13,7 @@ module vl_seq_chk (
     input logic             reg_cmd_commit,
     input logic             reg_cmd_swap,
     input logic [     13:0] reg_status_clr,
-    input logic [     13:0] reg_cnt_clr,
+    input logic [     14:0] reg_cnt_clr,
     input logic [     13:0] reg_irq_en,
     input logic             reg_coef_wr_en,
     input logic             reg_coef_wr_bank,
@@ -42,7 +44,7 @@ module vl_seq_chk (
     input logic [     31:0] seq_pref,
     input logic [     31:0] seq_ptrial,
     input logic [     13:0] seq_status,
-    input logic [14*32-1:0] seq_cnt,
+    input logic [15*32-1:0] seq_cnt,
     input logic             seq_irq,
     input logic [     13:0] seq_status_set,
     input logic [     19:0] seq_frame_cnt,
@@ -52,6 +54,7 @@ module vl_seq_chk (
     input logic             seq_freeze_rollback,
     input logic             seq_host_swap,
     input logic             seq_ev_rollback,
+    input logic             seq_ev_restore,
     input logic [      1:0] seq_cap_kind,
     input logic             seq_drain
 );
@@ -264,6 +267,12 @@ module vl_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_swap |-> seq_swap_ok)
   else $error("host swap taken while not allowed");
 
+  // A swap is judged on the state of the cycle in which it acts, so it can
+  // never meet an engine request.
+  a_host_swap_acts_when_judged :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_swap |-> seq_host_swap)
+  else $error("accepted host swap did not act at the edge where it was judged");
+
   a_host_swap_loses :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_host_swap |-> reg_cmd_swap && !chk_rollback && !seq_trial_accept && !seq_trial_swap)
@@ -292,8 +301,8 @@ module vl_seq_chk (
 
   a_host_loaded_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_coef_wr_en && !nwt_coef_wr_en |=> seq_host_loaded[chk_wr_bank_prev])
-  else $error("host-loaded flag not set by a host write");
+      reg_coef_wr_en |-> !nwt_coef_wr_en ##1 seq_host_loaded[chk_wr_bank_prev])
+  else $error("host-loaded flag not set at the edge of a host write, or the engine wrote too");
 
   a_host_loaded_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) nwt_coef_wr_en |=> !seq_host_loaded[$past(
@@ -348,6 +357,20 @@ module vl_seq_chk (
       |-> seq_cfr_hold)
   else $error("CFR hold released during a reference or evaluation capture");
 
+  a_restore_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_rollback |-> seq_ev_rollback != seq_ev_restore)
+  else $error("restore of the committed set counted twice or not at all");
+
+  a_restore_count_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_ev_rollback || seq_ev_restore |-> chk_rollback)
+  else $error("ROLLBACK or RESTORE counted without a restore");
+
+  a_restore_on_mode_change :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_freeze_rollback |-> seq_ev_restore)
+  else $error("trial ended by a mode change not counted in RESTORE");
+
   a_halvings_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(seq_step_halvings) <= CHK_HALVE_MAX)
   else $error("step halvings above eight");
@@ -395,14 +418,24 @@ module vl_seq_chk (
   // ---------------------------------------------------------------------------
   logic [15:0] chk_margin;
   logic [31:0] chk_scale;
-  logic [31:0] chk_tol;
+  logic [31:0] chk_unit_ref;
+  logic [31:0] chk_unit_trial;
+  logic [31:0] chk_pow_ref;
+  logic [31:0] chk_pow_trial;
   logic [31:0] chk_error_trial;
   logic [31:0] chk_error_limit;
   logic [31:0] chk_power_delta;
   logic [31:0] chk_power_tol;
+  logic        chk_low_drive;
   logic        chk_power_bad;
   logic        chk_error_rose;
   logic        chk_judged;
+
+  // x * 2^-shift for a nonnegative x, flushed like the arithmetic above
+  function automatic logic [31:0] chk_fp_scale(input logic [31:0] x, input int shift);
+    if (x[30:23] == 0) return 32'h0;
+    return chk_fp_round(1'b0, int'(x[30:23]) - 23 - shift, {40'h0, 1'b1, x[22:0]});
+  endfunction
 
   always_ff @(posedge clk) begin
     if (seq_engine_state == VL_ENGINE_EVAL && !seq_drain && cap_done && !cap_reject)
@@ -411,11 +444,23 @@ module vl_seq_chk (
 
   always_comb begin
     chk_scale = chk_fp_round(1'b0, 127 - 16, 64'h1_0000 + 64'(chk_margin));
-    chk_tol = chk_fp_round(1'b0, 127 - 18, {48'h0, chk_margin});
+    chk_low_drive = chk_fp_greater(seq_pref, seq_ptrial);
+    chk_unit_ref = chk_fp_scale(seq_pref, int'(seq_pref[30:23]) - 127);
+    chk_unit_trial = chk_fp_scale(seq_ptrial, int'(seq_pref[30:23]) - 127);
+    chk_pow_ref = chk_unit_ref;
+    chk_pow_trial = chk_unit_trial;
+    for (int order = 3; order <= DPD_ORDER; order++) begin
+      chk_pow_ref = chk_fp_mul(chk_pow_ref, chk_unit_ref);
+      chk_pow_trial = chk_fp_mul(chk_pow_trial, chk_unit_trial);
+    end
     chk_error_trial = chk_fp_mul(seq_etrial, seq_pref);
     chk_error_limit = chk_fp_mul(chk_fp_mul(chk_scale, seq_eref), seq_ptrial);
+    if (chk_low_drive) begin
+      chk_error_trial = chk_fp_mul(chk_error_trial, chk_pow_ref);
+      chk_error_limit = chk_fp_mul(chk_error_limit, chk_pow_trial);
+    end
     chk_power_delta = chk_fp_sub(seq_ptrial, seq_pref) & 32'h7FFF_FFFF;
-    chk_power_tol = chk_fp_mul(chk_tol, seq_pref);
+    chk_power_tol = chk_fp_scale(seq_pref, 3);
     chk_power_bad = chk_fp_greater(chk_power_delta, chk_power_tol);
     chk_error_rose = chk_fp_greater(chk_error_trial, chk_error_limit);
     chk_judged = seq_engine_state == VL_ENGINE_JUDGE && !seq_drain &&
@@ -424,18 +469,21 @@ module vl_seq_chk (
 
   a_power_check :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_judged && chk_power_bad |-> seq_trial_restore && !seq_ev_rollback)
-  else $error("input power changed beyond MARGIN/4 but the pair was not repeated");
+      chk_judged && chk_power_bad |-> seq_trial_restore && !seq_ev_rollback && seq_ev_restore)
+  else $error("input power changed beyond P_r/8 but the pair was not repeated");
 
   a_no_commit_of_worse :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_judged && !chk_power_bad && chk_error_rose |-> seq_trial_restore && seq_ev_rollback)
-  else $error("trial whose normalized error rose beyond the margin was not rolled back");
+  else $error("trial whose drive-bounded error rose beyond the margin was not rolled back");
 
   a_accept_when_not_worse :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_judged && !chk_power_bad && !chk_error_rose |-> seq_trial_accept)
   else $error("trial within the margin was not accepted");
+
+  c_low_drive_judged :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_judged && !chk_power_bad && chk_low_drive);
 
   // ---------------------------------------------------------------------------
   // Status and interrupt
