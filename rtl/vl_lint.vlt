@@ -8,12 +8,6 @@
 // text, so the waiver matches on the constant prefix.
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'VL_*"
 
-// Removed signal and active carrier registers: they feed the fair-share
-// measurement, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vl_top.v" -match "*'cpg2_r_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vl_top.v" -match "*'reg_act_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vl_top.v" -match "*'reg_fsc_*"
-
 // Qualified-peak strobes are read only by the bound peak checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vl_top.v" -match "*'pk?_qualified'"
 

@@ -172,6 +172,10 @@ module vl_top #(
   wire                       fsc_pulse_wr_bank;
   wire [6:0]                 fsc_pulse_wr_addr;
   wire [31:0]                fsc_pulse_wr_data;
+  wire                       fsc_thr_raised;
+  wire                       fsc_silent;
+  wire                       fsc_update_pend;
+  wire [NUM_CARRIERS*32-1:0] fsc_share;
   wire [NUM_CARRIERS*16-1:0] fsc_weight;
   wire                       fsc_bank_sel;
   wire                       fsc_bank_valid;
@@ -359,16 +363,29 @@ module vl_top #(
       .reg_cfr_en       (reg_cfr_en),
       .reg_threshold    (reg_threshold),
       .reg_window       (reg_window),
+      .reg_frame_log2   (reg_frame_log2),
+      .reg_fsc_cfg      (reg_fsc_cfg),
+      .reg_fsc_thr      (reg_fsc_thr),
+      .reg_cmd_commit   (reg_cmd_commit),
       .reg_sh_freq      (reg_sh_freq),
       .reg_sh_class     (reg_sh_class),
       .reg_sh_budget    (reg_sh_budget),
       .reg_sh_enable    (reg_sh_enable),
+      .reg_act_freq     (reg_act_freq),
+      .reg_act_class    (reg_act_class),
+      .reg_act_budget   (reg_act_budget),
+      .reg_act_enable   (reg_act_enable),
       .seq_frame_start  (seq_frame_start),
       .seq_synth_req    (seq_synth_req),
       .seq_commit_apply (seq_commit_apply),
+      .seq_commit_pending(seq_commit_pending),
       .seq_cfr_hold     (seq_cfr_hold),
       .fsc_synth_done   (fsc_synth_done),
       .fsc_synth_busy   (fsc_synth_busy),
+      .cpg2_y_i         (cpg2_y_i),
+      .cpg2_y_q         (cpg2_y_q),
+      .cpg2_r_i         (cpg2_r_i),
+      .cpg2_r_q         (cpg2_r_q),
       .fsc_ctx_tag      (fsc_ctx_tag),
       .fsc_ctx_active   (fsc_ctx_active),
       .fsc_ctx_bank     (fsc_ctx_bank),
@@ -380,6 +397,10 @@ module vl_top #(
       .fsc_pulse_wr_data(fsc_pulse_wr_data),
       .cpg1_bank_busy   (cpg1_bank_busy),
       .cpg2_bank_busy   (cpg2_bank_busy),
+      .fsc_thr_raised   (fsc_thr_raised),
+      .fsc_silent       (fsc_silent),
+      .fsc_update_pend  (fsc_update_pend),
+      .fsc_share        (fsc_share),
       .fsc_weight       (fsc_weight),
       .fsc_bank_sel     (fsc_bank_sel),
       .fsc_bank_valid   (fsc_bank_valid)
@@ -602,6 +623,8 @@ module vl_top #(
       .fsc_ctx_active    (fsc_ctx_active),
       .fsc_ctx_thresh    (fsc_ctx_thresh),
       .fsc_ctx_window    (fsc_ctx_window),
+      .fsc_update_pend   (fsc_update_pend),
+      .fsc_share         (fsc_share),
       .fsc_weight        (fsc_weight)
   );
 
@@ -633,6 +656,8 @@ module vl_top #(
       .pk2_unserved      (pk2_unserved),
       .act_lim_clip      (act_lim_clip),
       .fsc_synth_done    (fsc_synth_done),
+      .fsc_thr_raised    (fsc_thr_raised),
+      .fsc_silent        (fsc_silent),
       .cap_busy          (cap_busy),
       .cap_done          (cap_done),
       .cap_reject        (cap_reject),

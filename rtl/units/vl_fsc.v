@@ -11,18 +11,33 @@ module vl_fsc #(
     input wire                       reg_cfr_en,
     input wire [               15:0] reg_threshold,
     input wire [                3:0] reg_window,
+    input wire [                4:0] reg_frame_log2,
+    input wire [               31:0] reg_fsc_cfg,
+    input wire [               31:0] reg_fsc_thr,
+    input wire                       reg_cmd_commit,
     input wire [NUM_CARRIERS*32-1:0] reg_sh_freq,
     input wire [ NUM_CARRIERS*2-1:0] reg_sh_class,
     input wire [NUM_CARRIERS*16-1:0] reg_sh_budget,
     input wire [   NUM_CARRIERS-1:0] reg_sh_enable,
+    input wire [NUM_CARRIERS*32-1:0] reg_act_freq,
+    input wire [ NUM_CARRIERS*2-1:0] reg_act_class,
+    input wire [NUM_CARRIERS*16-1:0] reg_act_budget,
+    input wire [   NUM_CARRIERS-1:0] reg_act_enable,
 
     // sequencing
     input  wire seq_frame_start,
     input  wire seq_synth_req,
     input  wire seq_commit_apply,
+    input  wire seq_commit_pending,
     input  wire seq_cfr_hold,
     output reg  fsc_synth_done,
     output reg  fsc_synth_busy,
+
+    // pass-2 output slot and removed signal
+    input wire [15:0] cpg2_y_i,
+    input wire [15:0] cpg2_y_q,
+    input wire [17:0] cpg2_r_i,
+    input wire [17:0] cpg2_r_q,
 
     // contexts, index = tag
     output reg        fsc_ctx_tag,
@@ -39,7 +54,11 @@ module vl_fsc #(
     input  wire [ 1:0] cpg1_bank_busy,
     input  wire [ 1:0] cpg2_bank_busy,
 
-    // readback
+    // events and readback
+    output reg                       fsc_thr_raised,
+    output reg                       fsc_silent,
+    output reg                       fsc_update_pend,
+    output reg [NUM_CARRIERS*32-1:0] fsc_share,
     output reg [NUM_CARRIERS*16-1:0] fsc_weight,
     output reg                       fsc_bank_sel,
     output reg                       fsc_bank_valid
@@ -51,41 +70,72 @@ module vl_fsc #(
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  localparam integer FSC_CAR_W = $clog2(VL_MAX_CARRIERS);
-  localparam integer FSC_BSUM_W = VL_BUDGET_W + FSC_CAR_W;
-  localparam integer FSC_TRIAL_W = FSC_BSUM_W + 1;
-  localparam integer FSC_FRAC = 14;
-  localparam integer FSC_QUOT_W = FSC_FRAC + 1;
-  localparam integer FSC_STEP_W = $clog2(FSC_QUOT_W);
   localparam integer FSC_DRAIN_W = $clog2(VL_DRAIN_CYC) + 1;
-
-  localparam integer FSC_CARRIERS_M1 = NUM_CARRIERS - 1;
+  localparam integer FSC_NUM_REC = 4;
+  localparam integer FSC_REC_W = 2;
+  localparam integer FSC_AGE_W = $clog2(VL_FSC_DECIDE) + 1;
+  localparam integer FSC_CFG_W = 1 + VL_WINDOW_W + VL_THRESH_W;
+  localparam integer FSC_SHARE_W = NUM_CARRIERS * 32;
   localparam integer FSC_TAPS_M1 = VL_PULSE_HALF - 1;
+  localparam integer FSC_DECIDE_AGE = VL_FSC_DECIDE + 1;
+  localparam integer FSC_APPLY_WAIT = VL_FSC_DECIDE - 2;
 
-  localparam [FSC_CAR_W-1:0] FSC_LAST_CAR = FSC_CARRIERS_M1[FSC_CAR_W-1:0];
-  localparam [FSC_STEP_W-1:0] FSC_LAST_STEP = FSC_FRAC[FSC_STEP_W-1:0];
   localparam [FSC_DRAIN_W-1:0] FSC_DRAINED = VL_DRAIN_CYC[FSC_DRAIN_W-1:0];
   localparam [VL_PULSE_AW-1:0] FSC_LAST_TAP = FSC_TAPS_M1[VL_PULSE_AW-1:0];
+  localparam [FSC_AGE_W-1:0] FSC_AGE_DECIDE = FSC_DECIDE_AGE[FSC_AGE_W-1:0];
+  localparam [FSC_AGE_W-1:0] FSC_AGE_APPLY = FSC_APPLY_WAIT[FSC_AGE_W-1:0];
+
+  localparam [1:0] FSC_WGT_COMMIT = 2'd0;
+  localparam [1:0] FSC_WGT_STEP = 2'd1;
+  localparam [1:0] FSC_WGT_KEEP = 2'd2;
 
   localparam [2:0] FSC_IDLE = 3'd0;
-  localparam [2:0] FSC_SUM = 3'd1;
-  localparam [2:0] FSC_DIVIDE = 3'd2;
-  localparam [2:0] FSC_DRAIN = 3'd3;
-  localparam [2:0] FSC_WRITE = 3'd4;
-  localparam [2:0] FSC_FINISH = 3'd5;
+  localparam [2:0] FSC_WEIGHT = 3'd1;
+  localparam [2:0] FSC_DRAIN = 3'd2;
+  localparam [2:0] FSC_WRITE = 3'd3;
+  localparam [2:0] FSC_FINISH = 3'd4;
 
   // ---------------------------------------------------------------------------
-  // Bank in force and drain
+  // Swaps
   // ---------------------------------------------------------------------------
+  reg  [                       2:0] fsc_state;
+  reg                               fsc_job_commit;
+  reg                               fsc_commit_wait;
+  reg                               fsc_syn_start;
+  reg                               fsc_wgt_start;
+  reg  [                       1:0] fsc_wgt_mode;
+
+  wire                              fsc_job_start_commit;
+  wire                              fsc_job_start_update;
+  wire                              fsc_wgt_done;
+
+  wire                              fsc_tap_valid;
+  wire [             VL_PULSE_AW-1:0] fsc_tap_addr;
+  wire [              VL_PULSE_W-1:0] fsc_tap_i;
+  wire [              VL_PULSE_W-1:0] fsc_tap_q;
+
   reg                                 fsc_new_valid;
-  reg  [NUM_CARRIERS*VL_WEIGHT_W-1:0] fsc_new_weight;
+  reg                                 fsc_update_ready;
+  reg  [             FSC_AGE_W-1:0] fsc_apply_wait;
+  reg  [           VL_THRESH_W-1:0] fsc_offset;
+  reg  [           VL_THRESH_W-1:0] fsc_offset_new;
   reg  [             FSC_DRAIN_W-1:0] fsc_drain_cnt;
 
+  wire [NUM_CARRIERS*VL_WEIGHT_W-1:0] fsc_new_weight;
+  wire                                fsc_commit_seen;
+  wire                                fsc_commit_swap;
+  wire                                fsc_update_swap;
   wire                                fsc_apply;
   wire                                fsc_idle_bank;
   wire                                fsc_drained;
 
-  assign fsc_apply = seq_frame_start && seq_commit_apply;
+  // A commit request discards an update that is still waiting, also in the
+  // frame-start cycle that would have applied it.
+  assign fsc_commit_seen = reg_cmd_commit || seq_commit_pending;
+  assign fsc_commit_swap = seq_frame_start && seq_commit_apply;
+  assign fsc_update_swap = seq_frame_start && fsc_update_ready && !seq_cfr_hold && !fsc_commit_seen
+                        && (fsc_apply_wait == {FSC_AGE_W{1'b0}});
+  assign fsc_apply = fsc_commit_swap || fsc_update_swap;
   assign fsc_idle_bank = !fsc_bank_sel;
   assign fsc_drained   = (fsc_drain_cnt == FSC_DRAINED)
                       && !cpg1_bank_busy[fsc_idle_bank]
@@ -96,10 +146,14 @@ module vl_fsc #(
       fsc_bank_sel   <= 1'b0;
       fsc_bank_valid <= 1'b0;
       fsc_weight     <= {NUM_CARRIERS * VL_WEIGHT_W{1'b0}};
+      fsc_offset     <= {VL_THRESH_W{1'b0}};
     end else if (fsc_apply) begin
       fsc_bank_sel   <= fsc_idle_bank;
       fsc_bank_valid <= fsc_new_valid;
       fsc_weight     <= fsc_new_weight;
+      if (fsc_update_swap) begin
+        fsc_offset <= fsc_offset_new;
+      end
     end
   end
 
@@ -122,6 +176,8 @@ module vl_fsc #(
   wire                   fsc_load_en;
   wire                   fsc_load_bank;
   wire                   fsc_load_valid;
+  wire [VL_THRESH_W-1:0] fsc_load_offset;
+  wire [  VL_THRESH_W:0] fsc_load_sum;
   wire [VL_THRESH_W-1:0] fsc_load_thresh;
   wire [VL_WINDOW_W-1:0] fsc_load_window;
 
@@ -132,8 +188,11 @@ module vl_fsc #(
   assign fsc_load_bank = fsc_apply ? fsc_idle_bank : fsc_bank_sel;
   assign fsc_load_valid = fsc_apply ? fsc_new_valid : fsc_bank_valid;
   assign fsc_load_en = seq_cfr_hold ? fsc_cfr_en : reg_cfr_en;
+  assign fsc_load_offset = fsc_update_swap ? fsc_offset_new : fsc_offset;
+  assign fsc_load_sum = {1'b0, reg_threshold} + {1'b0, fsc_load_offset};
   assign fsc_load_thresh = seq_cfr_hold ? fsc_ctx_thresh[VL_THRESH_W*fsc_ctx_tag+:VL_THRESH_W]
-                                        : reg_threshold;
+                         : fsc_load_sum[VL_THRESH_W] ? {VL_THRESH_W{1'b1}}
+                                                     : fsc_load_sum[VL_THRESH_W-1:0];
   assign fsc_load_window = seq_cfr_hold ? fsc_ctx_window[VL_WINDOW_W*fsc_ctx_tag+:VL_WINDOW_W]
                                         : reg_window;
 
@@ -156,108 +215,419 @@ module vl_fsc #(
   end
 
   // ---------------------------------------------------------------------------
-  // Carrier selects
+  // Frame records
   // ---------------------------------------------------------------------------
-  wire [VL_BUDGET_W-1:0] fsc_budget_car[0:VL_MAX_CARRIERS-1];
+  reg  [FSC_REC_W-1:0] fsc_frame_seq;
+  wire [FSC_REC_W-1:0] fsc_frame_next;
+  wire [FSC_CFG_W-1:0] fsc_load_cfg;
+  wire                 fsc_disturb;
 
-  genvar car;
+  wire [FSC_NUM_REC-1:0] fsc_rec_decide;
+  wire [FSC_NUM_REC-1:0] fsc_rec_fit;
+
+  // A frame is spoiled by any commit or update activity from its own start
+  // edge through its decision edge, both cycles included.
+  assign fsc_frame_next = fsc_frame_seq + 1'b1;
+  assign fsc_load_cfg = {fsc_load_en, fsc_load_window, fsc_load_thresh};
+  assign fsc_disturb = fsc_commit_seen || fsc_update_pend;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_frame_seq <= {FSC_REC_W{1'b0}};
+    end else if (seq_frame_start) begin
+      fsc_frame_seq <= fsc_frame_next;
+    end
+  end
+
+  genvar rec;
   generate
-    for (car = 0; car < VL_MAX_CARRIERS; car = car + 1) begin : g_car
-      if (car < NUM_CARRIERS) begin : g_used
-        assign fsc_budget_car[car] = reg_sh_enable[car] ? reg_sh_budget[VL_BUDGET_W*car+:VL_BUDGET_W]
-                                                        : {VL_BUDGET_W{1'b0}};
-      end else begin : g_unused
-        assign fsc_budget_car[car] = {VL_BUDGET_W{1'b0}};
+    for (rec = 0; rec < FSC_NUM_REC; rec = rec + 1) begin : g_rec
+      reg                 fsc_rec_busy;
+      reg                 fsc_rec_ended;
+      reg                 fsc_rec_clean;
+      reg                 fsc_rec_active;
+      reg                 fsc_rec_same;
+      reg [FSC_CFG_W-1:0] fsc_rec_cfg;
+      reg [FSC_AGE_W-1:0] fsc_rec_age;
+
+      localparam [FSC_REC_W-1:0] FSC_REC_ID = rec;
+
+      wire fsc_rec_open = seq_frame_start && (fsc_frame_next == FSC_REC_ID);
+      wire fsc_rec_end = seq_frame_start && (fsc_frame_seq == FSC_REC_ID) && fsc_rec_busy && !fsc_rec_ended;
+
+      assign fsc_rec_decide[rec] = fsc_rec_busy && fsc_rec_ended && (fsc_rec_age == FSC_AGE_DECIDE);
+      assign fsc_rec_fit[rec] = fsc_rec_clean && !fsc_disturb && fsc_rec_active && fsc_rec_same;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fsc_rec_busy   <= 1'b0;
+          fsc_rec_ended  <= 1'b0;
+          fsc_rec_clean  <= 1'b0;
+          fsc_rec_active <= 1'b0;
+          fsc_rec_same   <= 1'b0;
+          fsc_rec_cfg    <= {FSC_CFG_W{1'b0}};
+          fsc_rec_age    <= {FSC_AGE_W{1'b0}};
+        end else if (fsc_rec_open) begin
+          fsc_rec_busy   <= 1'b1;
+          fsc_rec_ended  <= 1'b0;
+          fsc_rec_clean  <= !fsc_disturb;
+          fsc_rec_active <= fsc_load_en && fsc_load_valid;
+          fsc_rec_same   <= 1'b0;
+          fsc_rec_cfg    <= fsc_load_cfg;
+          fsc_rec_age    <= {FSC_AGE_W{1'b0}};
+        end else begin
+          if (fsc_disturb) begin
+            fsc_rec_clean <= 1'b0;
+          end
+          if (fsc_rec_end) begin
+            fsc_rec_ended <= 1'b1;
+            fsc_rec_same  <= (fsc_rec_cfg == fsc_load_cfg);
+            fsc_rec_age   <= {{FSC_AGE_W - 1{1'b0}}, 1'b1};
+          end else if (fsc_rec_decide[rec]) begin
+            fsc_rec_busy <= 1'b0;
+          end else if (fsc_rec_ended) begin
+            fsc_rec_age <= fsc_rec_age + 1'b1;
+          end
+        end
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Weights by shift-subtract division
+  // Measurement and evaluation
   // ---------------------------------------------------------------------------
-  reg  [            2:0] fsc_state;
-  reg  [  FSC_CAR_W-1:0] fsc_car;
-  reg  [ FSC_STEP_W-1:0] fsc_step;
-  reg  [ FSC_BSUM_W-1:0] fsc_budget_sum;
-  reg  [ FSC_BSUM_W-1:0] fsc_rem;
-  reg  [ FSC_QUOT_W-2:0] fsc_quot;
-  reg                    fsc_syn_start;
+  wire                                 meas_done;
+  wire [NUM_CARRIERS*VL_FSC_ACC_W-1:0] meas_acc_x;
+  wire [NUM_CARRIERS*VL_FSC_ACC_W-1:0] meas_acc_r;
+  wire [                NUM_CARRIERS-1:0] meas_enable;
+  wire [     NUM_CARRIERS*VL_CLASS_W-1:0] meas_class;
+  wire [                             4:0] meas_log2;
 
-  wire [VL_BUDGET_W-1:0] fsc_budget;
-  wire [FSC_TRIAL_W-1:0] fsc_trial;
-  wire [  FSC_TRIAL_W:0] fsc_diff;
-  wire                   fsc_fits;
-  wire [VL_WEIGHT_W-1:0] fsc_quotient;
-  wire                   fsc_last_car;
+  wire                                 ctl_done;
+  wire [                NUM_CARRIERS-1:0] ctl_live;
+  wire [                NUM_CARRIERS-1:0] ctl_silent;
+  wire [                NUM_CARRIERS-1:0] ctl_over_share;
+  wire                                 ctl_over_budget;
+  wire                                 ctl_margin;
+  wire [                 FSC_SHARE_W-1:0] ctl_share;
 
-  wire                   fsc_tap_valid;
-  wire [VL_PULSE_AW-1:0] fsc_tap_addr;
-  wire [ VL_PULSE_W-1:0] fsc_tap_i;
-  wire [ VL_PULSE_W-1:0] fsc_tap_q;
+  vl_fsc_meas #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_meas (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_frame_start(seq_frame_start),
+      .reg_frame_log2 (reg_frame_log2),
+      .cpg_y_i        (cpg2_y_i),
+      .cpg_y_q        (cpg2_y_q),
+      .cpg_r_i        (cpg2_r_i),
+      .cpg_r_q        (cpg2_r_q),
+      .reg_act_freq   (reg_act_freq),
+      .reg_act_class  (reg_act_class),
+      .reg_act_enable (reg_act_enable),
+      .meas_done      (meas_done),
+      .meas_acc_x     (meas_acc_x),
+      .meas_acc_r     (meas_acc_r),
+      .meas_enable    (meas_enable),
+      .meas_class     (meas_class),
+      .meas_log2      (meas_log2)
+  );
 
-  // The first step compares the budget itself, because the quotient can reach
-  // 2^14 when one carrier holds the whole budget sum.
-  assign fsc_budget = fsc_budget_car[fsc_car];
-  assign fsc_trial    = (fsc_step == {FSC_STEP_W{1'b0}}) ? {{FSC_TRIAL_W - VL_BUDGET_W{1'b0}}, fsc_budget}
-                                                         : {fsc_rem, 1'b0};
-  assign fsc_diff = {1'b0, fsc_trial} - {2'b00, fsc_budget_sum};
-  assign fsc_fits = !fsc_diff[FSC_TRIAL_W];
-  assign fsc_quotient = (fsc_budget_sum == {FSC_BSUM_W{1'b0}}) ? {VL_WEIGHT_W{1'b0}}
-                                                               : {{VL_WEIGHT_W - FSC_QUOT_W{1'b0}}, fsc_quot, fsc_fits};
-  assign fsc_last_car = (fsc_car == FSC_LAST_CAR);
+  vl_fsc_ctl #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_ctl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .meas_done       (meas_done),
+      .meas_acc_x      (meas_acc_x),
+      .meas_acc_r      (meas_acc_r),
+      .meas_enable     (meas_enable),
+      .meas_class      (meas_class),
+      .meas_log2       (meas_log2),
+      .reg_act_budget  (reg_act_budget),
+      .reg_signal_floor(reg_fsc_cfg[31:16]),
+      .ctl_done        (ctl_done),
+      .ctl_live        (ctl_live),
+      .ctl_silent      (ctl_silent),
+      .ctl_over_share  (ctl_over_share),
+      .ctl_over_budget (ctl_over_budget),
+      .ctl_margin      (ctl_margin),
+      .ctl_share       (ctl_share)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Evaluation results by frame parity
+  // ---------------------------------------------------------------------------
+  // With 1,024-slot frames the next frame can finish its evaluation before
+  // this one reaches its decision edge, so two results are kept. The sums of
+  // frame F are final before the frame start after F', so meas_done always
+  // belongs to the frame before the latest frame start.
+  reg  [FSC_REC_W-1:0] fsc_meas_rec;
+  reg  [          1:0] fsc_res_valid;
+  reg  [FSC_REC_W-1:0] fsc_res_rec        [0:1];
+  reg  [NUM_CARRIERS-1:0] fsc_res_live    [0:1];
+  reg  [NUM_CARRIERS-1:0] fsc_res_silent  [0:1];
+  reg  [NUM_CARRIERS-1:0] fsc_res_over    [0:1];
+  reg  [          1:0] fsc_res_budget;
+  reg  [          1:0] fsc_res_margin;
+  reg  [FSC_SHARE_W-1:0] fsc_res_share    [0:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsc_state      <= FSC_IDLE;
-      fsc_car        <= {FSC_CAR_W{1'b0}};
-      fsc_step       <= {FSC_STEP_W{1'b0}};
-      fsc_budget_sum <= {FSC_BSUM_W{1'b0}};
-      fsc_rem        <= {FSC_BSUM_W{1'b0}};
-      fsc_quot       <= {FSC_QUOT_W - 1{1'b0}};
-      fsc_new_valid  <= 1'b0;
-      fsc_new_weight <= {NUM_CARRIERS * VL_WEIGHT_W{1'b0}};
-      fsc_syn_start  <= 1'b0;
-      fsc_synth_busy <= 1'b0;
-      fsc_synth_done <= 1'b0;
+      fsc_meas_rec      <= {FSC_REC_W{1'b0}};
+      fsc_res_valid     <= 2'b00;
+      fsc_res_rec[0]    <= {FSC_REC_W{1'b0}};
+      fsc_res_rec[1]    <= {FSC_REC_W{1'b0}};
+      fsc_res_live[0]   <= {NUM_CARRIERS{1'b0}};
+      fsc_res_live[1]   <= {NUM_CARRIERS{1'b0}};
+      fsc_res_silent[0] <= {NUM_CARRIERS{1'b0}};
+      fsc_res_silent[1] <= {NUM_CARRIERS{1'b0}};
+      fsc_res_over[0]   <= {NUM_CARRIERS{1'b0}};
+      fsc_res_over[1]   <= {NUM_CARRIERS{1'b0}};
+      fsc_res_budget    <= 2'b00;
+      fsc_res_margin    <= 2'b00;
+      fsc_res_share[0]  <= {FSC_SHARE_W{1'b0}};
+      fsc_res_share[1]  <= {FSC_SHARE_W{1'b0}};
+    end else begin
+      if (meas_done) begin
+        fsc_meas_rec <= fsc_frame_seq - 1'b1;
+      end
+      if (ctl_done) begin
+        fsc_res_valid[fsc_meas_rec[0]]  <= 1'b1;
+        fsc_res_rec[fsc_meas_rec[0]]    <= fsc_meas_rec;
+        fsc_res_live[fsc_meas_rec[0]]   <= ctl_live;
+        fsc_res_silent[fsc_meas_rec[0]] <= ctl_silent;
+        fsc_res_over[fsc_meas_rec[0]]   <= ctl_over_share;
+        fsc_res_budget[fsc_meas_rec[0]] <= ctl_over_budget;
+        fsc_res_margin[fsc_meas_rec[0]] <= ctl_margin;
+        fsc_res_share[fsc_meas_rec[0]]  <= ctl_share;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+  reg  [FSC_REC_W-1:0] fsc_dec_rec;
+  reg                  fsc_dec_any;
+  reg                  fsc_dec_fit;
+  integer              rec_index;
+
+  wire                 fsc_dec_slot;
+  wire                 fsc_dec_used;
+  wire                 fsc_dec_update;
+
+  always @* begin
+    fsc_dec_rec = {FSC_REC_W{1'b0}};
+    fsc_dec_any = 1'b0;
+    fsc_dec_fit = 1'b0;
+    for (rec_index = 0; rec_index < FSC_NUM_REC; rec_index = rec_index + 1) begin
+      if (fsc_rec_decide[rec_index]) begin
+        fsc_dec_rec = rec_index[FSC_REC_W-1:0];
+        fsc_dec_any = 1'b1;
+        fsc_dec_fit = fsc_rec_fit[rec_index];
+      end
+    end
+  end
+
+  assign fsc_dec_slot = fsc_dec_rec[0];
+  assign fsc_dec_used = fsc_dec_any && fsc_dec_fit && fsc_res_valid[fsc_dec_slot]
+                     && (fsc_res_rec[fsc_dec_slot] == fsc_dec_rec);
+  assign fsc_dec_update = fsc_dec_used && (|fsc_res_live[fsc_dec_slot]);
+
+  // readback and silent carriers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_share  <= {FSC_SHARE_W{1'b0}};
+      fsc_silent <= 1'b0;
+    end else begin
+      fsc_silent <= fsc_dec_used && (|fsc_res_silent[fsc_dec_slot]);
+      if (fsc_dec_used) begin
+        fsc_share <= fsc_res_share[fsc_dec_slot];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Threshold offset, three stages after the decision
+  // ---------------------------------------------------------------------------
+  reg                    fsc_upd_s1;
+  reg                    fsc_upd_s2;
+  reg                    fsc_upd_s3;
+  reg [NUM_CARRIERS-1:0] fsc_upd_live;
+  reg [NUM_CARRIERS-1:0] fsc_upd_over;
+  reg                    fsc_upd_budget;
+  reg                    fsc_upd_margin;
+  reg [ VL_THRESH_W-1:0] fsc_upd_thresh;
+  reg [ VL_THRESH_W-1:0] fsc_upd_thr_step;
+  reg [ VL_THRESH_W-1:0] fsc_upd_thr_max;
+  reg [VL_FSC_STEP_W-1:0] fsc_upd_wstep;
+  reg [   VL_THRESH_W:0] fsc_thr_base_s2;
+  reg [ VL_THRESH_W-1:0] fsc_off_up_s2;
+  reg [   VL_THRESH_W:0] fsc_off_down_s2;
+  reg [ VL_THRESH_W+1:0] fsc_thr_next_s3;
+  reg [ VL_THRESH_W-1:0] fsc_off_up_s3;
+  reg [   VL_THRESH_W:0] fsc_off_down_s3;
+  reg                    fsc_update_todo;
+  reg                    fsc_update_keep;
+
+  wire                   fsc_raise_s3;
+
+  // FSC_CFG bits 15:8 hold no field
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VL_FSC_STEP_W+7:VL_FSC_STEP_W] fsc_cfg_spare = reg_fsc_cfg[15:8];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fsc_raise_s3 = fsc_upd_budget && (fsc_thr_next_s3 <= {2'b00, fsc_upd_thr_max});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_upd_s1       <= 1'b0;
+      fsc_upd_s2       <= 1'b0;
+      fsc_upd_s3       <= 1'b0;
+      fsc_upd_live     <= {NUM_CARRIERS{1'b0}};
+      fsc_upd_over     <= {NUM_CARRIERS{1'b0}};
+      fsc_upd_budget   <= 1'b0;
+      fsc_upd_margin   <= 1'b0;
+      fsc_upd_thresh   <= {VL_THRESH_W{1'b0}};
+      fsc_upd_thr_step <= {VL_THRESH_W{1'b0}};
+      fsc_upd_thr_max  <= {VL_THRESH_W{1'b0}};
+      fsc_upd_wstep    <= {VL_FSC_STEP_W{1'b0}};
+      fsc_thr_base_s2  <= {VL_THRESH_W + 1{1'b0}};
+      fsc_off_up_s2    <= {VL_THRESH_W{1'b0}};
+      fsc_off_down_s2  <= {VL_THRESH_W + 1{1'b0}};
+      fsc_thr_next_s3  <= {VL_THRESH_W + 2{1'b0}};
+      fsc_off_up_s3    <= {VL_THRESH_W{1'b0}};
+      fsc_off_down_s3  <= {VL_THRESH_W + 1{1'b0}};
+      fsc_offset_new   <= {VL_THRESH_W{1'b0}};
+      fsc_thr_raised   <= 1'b0;
+      fsc_update_todo  <= 1'b0;
+      fsc_update_keep  <= 1'b0;
+      fsc_update_pend  <= 1'b0;
+      fsc_apply_wait   <= {FSC_AGE_W{1'b0}};
+    end else begin
+      fsc_thr_raised <= 1'b0;
+
+      // stage 1: registers at the decision edge
+      fsc_upd_s1 <= fsc_dec_update;
+      if (fsc_dec_update) begin
+        fsc_upd_live     <= fsc_res_live[fsc_dec_slot];
+        fsc_upd_over     <= fsc_res_over[fsc_dec_slot];
+        fsc_upd_budget   <= fsc_res_budget[fsc_dec_slot];
+        fsc_upd_margin   <= fsc_res_margin[fsc_dec_slot];
+        fsc_upd_thresh   <= reg_threshold;
+        fsc_upd_thr_step <= reg_fsc_thr[15:0];
+        fsc_upd_thr_max  <= reg_fsc_thr[31:16];
+        fsc_upd_wstep    <= reg_fsc_cfg[VL_FSC_STEP_W-1:0];
+      end
+
+      // stage 2: threshold with offset, offset moved both ways
+      fsc_upd_s2      <= fsc_upd_s1;
+      fsc_thr_base_s2 <= {1'b0, fsc_upd_thresh} + {1'b0, fsc_offset};
+      fsc_off_up_s2   <= fsc_offset + fsc_upd_thr_step;
+      fsc_off_down_s2 <= {1'b0, fsc_offset} - {1'b0, fsc_upd_thr_step};
+
+      // stage 3: raised threshold
+      fsc_upd_s3      <= fsc_upd_s2;
+      fsc_thr_next_s3 <= {1'b0, fsc_thr_base_s2} + {2'b00, fsc_upd_thr_step};
+      fsc_off_up_s3   <= fsc_off_up_s2;
+      fsc_off_down_s3 <= fsc_off_down_s2;
+
+      // raise or step
+      if (fsc_upd_s3) begin
+        fsc_update_todo <= 1'b1;
+        fsc_update_keep <= fsc_raise_s3;
+        fsc_thr_raised  <= fsc_raise_s3;
+        if (fsc_raise_s3) begin
+          fsc_offset_new <= fsc_off_up_s3;
+        end else if (fsc_upd_margin && (fsc_offset != {VL_THRESH_W{1'b0}})) begin
+          fsc_offset_new <= fsc_off_down_s3[VL_THRESH_W] ? {VL_THRESH_W{1'b0}}
+                                                         : fsc_off_down_s3[VL_THRESH_W-1:0];
+        end else begin
+          fsc_offset_new <= fsc_offset;
+        end
+      end else if (fsc_job_start_update) begin
+        fsc_update_todo <= 1'b0;
+      end
+
+      if (fsc_dec_update) begin
+        fsc_update_pend <= 1'b1;
+      end else if (fsc_update_swap) begin
+        fsc_update_pend <= 1'b0;
+      end
+
+      if (fsc_dec_update) begin
+        fsc_apply_wait <= FSC_AGE_APPLY;
+      end else if (fsc_apply_wait != {FSC_AGE_W{1'b0}}) begin
+        fsc_apply_wait <= fsc_apply_wait - 1'b1;
+      end
+
+      // discarded by a commit request
+      if (reg_cmd_commit) begin
+        fsc_upd_s1      <= 1'b0;
+        fsc_upd_s2      <= 1'b0;
+        fsc_upd_s3      <= 1'b0;
+        fsc_update_todo <= 1'b0;
+        fsc_update_pend <= 1'b0;
+        fsc_thr_raised  <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Synthesis jobs
+  // ---------------------------------------------------------------------------
+  // A commit waits for a running update synthesis and then takes the idle
+  // bank over.
+  assign fsc_job_start_commit = (fsc_state == FSC_IDLE) && fsc_commit_wait;
+  assign fsc_job_start_update = (fsc_state == FSC_IDLE) && !fsc_commit_wait && fsc_update_todo
+                             && !reg_cmd_commit;
+
+  always @* begin
+    fsc_synth_busy = (fsc_state != FSC_IDLE) || fsc_commit_wait;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_state        <= FSC_IDLE;
+      fsc_job_commit   <= 1'b0;
+      fsc_commit_wait  <= 1'b0;
+      fsc_new_valid    <= 1'b0;
+      fsc_syn_start    <= 1'b0;
+      fsc_wgt_start    <= 1'b0;
+      fsc_wgt_mode     <= FSC_WGT_COMMIT;
+      fsc_synth_done   <= 1'b0;
+      fsc_update_ready <= 1'b0;
     end else begin
       fsc_syn_start  <= 1'b0;
+      fsc_wgt_start  <= 1'b0;
       fsc_synth_done <= 1'b0;
+
+      if (seq_synth_req) begin
+        fsc_commit_wait <= 1'b1;
+      end
 
       case (fsc_state)
         FSC_IDLE: begin
-          if (seq_synth_req) begin
-            fsc_state      <= FSC_SUM;
-            fsc_car        <= {FSC_CAR_W{1'b0}};
-            fsc_budget_sum <= {FSC_BSUM_W{1'b0}};
-            fsc_new_valid  <= |reg_sh_enable;
-            fsc_synth_busy <= 1'b1;
+          if (fsc_job_start_commit) begin
+            fsc_state       <= FSC_WEIGHT;
+            fsc_job_commit  <= 1'b1;
+            fsc_commit_wait <= 1'b0;
+            fsc_new_valid   <= |reg_sh_enable;
+            fsc_wgt_start   <= 1'b1;
+            fsc_wgt_mode    <= FSC_WGT_COMMIT;
+          end else if (fsc_job_start_update) begin
+            fsc_state      <= FSC_WEIGHT;
+            fsc_job_commit <= 1'b0;
+            fsc_new_valid  <= |reg_act_enable;
+            fsc_wgt_start  <= 1'b1;
+            fsc_wgt_mode   <= fsc_update_keep ? FSC_WGT_KEEP : FSC_WGT_STEP;
           end
         end
 
-        FSC_SUM: begin
-          fsc_budget_sum <= fsc_budget_sum + {{FSC_CAR_W{1'b0}}, fsc_budget};
-          if (fsc_last_car) begin
-            fsc_state <= FSC_DIVIDE;
-            fsc_car   <= {FSC_CAR_W{1'b0}};
-            fsc_step  <= {FSC_STEP_W{1'b0}};
-          end else begin
-            fsc_car <= fsc_car + 1'b1;
-          end
-        end
-
-        FSC_DIVIDE: begin
-          fsc_rem  <= fsc_fits ? fsc_diff[FSC_BSUM_W-1:0] : fsc_trial[FSC_BSUM_W-1:0];
-          fsc_quot <= {fsc_quot[FSC_QUOT_W-3:0], fsc_fits};
-          if (fsc_step == FSC_LAST_STEP) begin
-            fsc_new_weight[VL_WEIGHT_W*fsc_car+:VL_WEIGHT_W] <= fsc_quotient;
-            fsc_step                                         <= {FSC_STEP_W{1'b0}};
-            if (fsc_last_car) begin
-              fsc_state <= FSC_DRAIN;
-            end else begin
-              fsc_car <= fsc_car + 1'b1;
-            end
-          end else begin
-            fsc_step <= fsc_step + 1'b1;
+        FSC_WEIGHT: begin
+          if (fsc_wgt_done) begin
+            fsc_state <= FSC_DRAIN;
           end
         end
 
@@ -275,28 +645,63 @@ module vl_fsc #(
         end
 
         FSC_FINISH: begin
-          fsc_state      <= FSC_IDLE;
-          fsc_synth_busy <= 1'b0;
-          fsc_synth_done <= 1'b1;
+          fsc_state <= FSC_IDLE;
+          if (fsc_job_commit) begin
+            fsc_synth_done <= 1'b1;
+          end else if (fsc_update_pend && !reg_cmd_commit) begin
+            fsc_update_ready <= 1'b1;
+          end
         end
 
         default: begin
           fsc_state <= FSC_IDLE;
         end
       endcase
+
+      if (reg_cmd_commit || fsc_update_swap) begin
+        fsc_update_ready <= 1'b0;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Weights
+  // ---------------------------------------------------------------------------
+  vl_fsc_weight #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_weight (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wgt_start     (fsc_wgt_start),
+      .wgt_mode      (fsc_wgt_mode),
+      .wgt_done      (fsc_wgt_done),
+      .reg_sh_budget (reg_sh_budget),
+      .reg_sh_enable (reg_sh_enable),
+      .reg_act_enable(reg_act_enable),
+      .fsc_weight    (fsc_weight),
+      .wgt_live      (fsc_upd_live),
+      .wgt_over_share(fsc_upd_over),
+      .wgt_step      (fsc_upd_wstep),
+      .wgt_weight    (fsc_new_weight)
+  );
+
+  // ---------------------------------------------------------------------------
   // Composite pulse
   // ---------------------------------------------------------------------------
+  // A commit builds from the shadow carriers, an update from those in force.
+  wire [NUM_CARRIERS*VL_FREQ_W-1:0] fsc_syn_freq;
+  wire [NUM_CARRIERS*VL_CLASS_W-1:0] fsc_syn_class;
+
+  assign fsc_syn_freq = fsc_job_commit ? reg_sh_freq : reg_act_freq;
+  assign fsc_syn_class = fsc_job_commit ? reg_sh_class : reg_act_class;
+
   vl_fsc_synth #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_synth (
       .clk          (clk),
       .rst_n        (rst_n),
-      .fsc_freq     (reg_sh_freq),
-      .fsc_class    (reg_sh_class),
+      .fsc_freq     (fsc_syn_freq),
+      .fsc_class    (fsc_syn_class),
       .fsc_weight   (fsc_new_weight),
       .fsc_syn_start(fsc_syn_start),
       .fsc_tap_valid(fsc_tap_valid),

@@ -110,6 +110,8 @@ module vl_reg #(
     input wire [                1:0] fsc_ctx_active,
     input wire [               31:0] fsc_ctx_thresh,
     input wire [                7:0] fsc_ctx_window,
+    input wire                       fsc_update_pend,
+    input wire [NUM_CARRIERS*32-1:0] fsc_share,
     input wire [NUM_CARRIERS*16-1:0] fsc_weight
 );
 
@@ -449,6 +451,7 @@ module vl_reg #(
     reg_state_word[VL_STATE_COEF_COMMIT] = seq_coef_committed;
     reg_state_word[VL_STATE_TRIAL] = seq_trial;
     reg_state_word[VL_STATE_HOST_LOADED+:REG_NUM_BANKS] = seq_host_loaded;
+    reg_state_word[VL_STATE_UPDATE_PEND] = fsc_update_pend;
     reg_state_word[VL_STATE_ENGINE+:REG_ENGINE_W] = seq_engine_state;
 
     reg_eff_word = {REG_WORD_W{1'b0}};
@@ -484,13 +487,13 @@ module vl_reg #(
           reg_car_word[VL_BUDGET_W-1:0] = reg_act_budget[car_index*VL_BUDGET_W+:VL_BUDGET_W];
           VL_CAR_WEIGHT:
           reg_car_word[VL_WEIGHT_W-1:0] = fsc_weight[car_index*VL_WEIGHT_W+:VL_WEIGHT_W];
+          VL_CAR_SHARE: reg_car_word = fsc_share[car_index*REG_WORD_W+:REG_WORD_W];
           default: reg_car_word = {REG_WORD_W{1'b0}};
         endcase
       end
     end
   end
 
-  // SHARE reads zero because the fair-share measurement does not export it.
   always @* begin
     reg_hit       = 1'b1;
     reg_read_only = 1'b0;

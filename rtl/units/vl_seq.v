@@ -30,6 +30,8 @@ module vl_seq #(
     input wire pk2_unserved,
     input wire act_lim_clip,
     input wire fsc_synth_done,
+    input wire fsc_thr_raised,
+    input wire fsc_silent,
 
     // capture unit
     input  wire        cap_busy,
@@ -326,6 +328,8 @@ module vl_seq #(
     seq_status_set[VL_ST_UNSERVED]    = pk1_unserved | pk2_unserved;
     seq_status_set[VL_ST_LIM_CLIP]    = act_lim_clip;
     seq_status_set[VL_ST_COMMIT_DONE] = seq_commit_apply;
+    seq_status_set[VL_ST_THR_RAISED]  = fsc_thr_raised;
+    seq_status_set[VL_ST_SILENT]      = fsc_silent;
     seq_status_set[VL_ST_CAP_REJECT]  = cap_reject;
     seq_status_set[VL_ST_REJ_LIMIT]   = seq_ev_rej_limit;
     seq_status_set[VL_ST_SOLVE_FAIL]  = nwt_done & nwt_fail;
