@@ -1,5 +1,5 @@
 // ============================================================================
-// vl_fsc_chk.sv : fair-share controller pulse path assertions
+// vl_fsc_chk.sv : fair-share controller pulse and update assertions
 // ============================================================================
 module vl_fsc_chk #(
     parameter integer NUM_CARRIERS = 8
@@ -10,8 +10,27 @@ module vl_fsc_chk #(
     input wire seq_frame_start,
     input wire seq_synth_req,
     input wire seq_commit_apply,
+    input wire seq_commit_pending,
+    input wire seq_cfr_hold,
+    input wire reg_cmd_commit,
     input wire fsc_synth_done,
     input wire fsc_synth_busy,
+    input wire fsc_commit_wait,
+    input wire fsc_syn_start,
+    input wire fsc_job_commit,
+    input wire [2:0] fsc_state,
+
+    input wire [              15:0] reg_threshold,
+    input wire [              31:0] reg_fsc_thr,
+    input wire [NUM_CARRIERS-1:0] reg_act_enable,
+    input wire [NUM_CARRIERS*16-1:0] reg_act_budget,
+
+    input wire        fsc_dec_update,
+    input wire        fsc_update_swap,
+    input wire        fsc_update_pend,
+    input wire        fsc_thr_raised,
+    input wire [15:0] fsc_offset,
+    input wire [15:0] fsc_offset_new,
 
     input wire       fsc_ctx_tag,
     input wire [1:0] fsc_ctx_active,
@@ -47,14 +66,15 @@ module vl_fsc_chk #(
       chk_age     <= 0;
     end else begin
       if (seq_synth_req && !chk_armed) begin
-        chk_armed   <= 1'b1;
-        chk_written <= '0;
-        chk_age     <= 0;
+        chk_armed <= 1'b1;
+        chk_age   <= 0;
       end else if (chk_armed) begin
         chk_age <= chk_age + 1;
       end
 
-      if (fsc_pulse_wr_en) begin
+      if (fsc_syn_start) begin
+        chk_written <= '0;
+      end else if (fsc_pulse_wr_en) begin
         chk_written[fsc_pulse_wr_addr] <= 1'b1;
       end
 
@@ -108,10 +128,11 @@ module vl_fsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) chk_armed |-> (chk_age < CHK_SYNTH_LIMIT))
   else $error("synthesis took longer than 3072 cycles");
 
+  // An update synthesis may be running, a commit synthesis may not.
   a_req_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_synth_req |-> !fsc_synth_busy && !chk_armed)
-  else $error("synthesis requested while one is running");
+      seq_synth_req |-> !fsc_commit_wait && !(fsc_job_commit && fsc_state != 3'd0) && !chk_armed)
+  else $error("commit synthesis requested while one is running");
 
   a_busy_on_req :
   assert property (@(posedge clk) disable iff (!rst_n) seq_synth_req |=> fsc_synth_busy)
@@ -156,16 +177,146 @@ module vl_fsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (fsc_bank_sel != $past(
       fsc_bank_sel
   )) |-> $past(
-      seq_frame_start && seq_commit_apply
+      seq_frame_start && (seq_commit_apply || fsc_update_swap)
   ))
-  else $error("pulse bank swapped without a commit");
+  else $error("pulse bank swapped without a commit or update");
 
   a_weight_on_apply :
   assert property (@(posedge clk) disable iff (!rst_n) (fsc_weight != $past(
       fsc_weight
   )) |-> $past(
-      seq_frame_start && seq_commit_apply
+      seq_frame_start && (seq_commit_apply || fsc_update_swap)
   ))
-  else $error("weights changed without a commit");
+  else $error("weights changed without a commit or update");
+
+  a_offset_on_update :
+  assert property (@(posedge clk) disable iff (!rst_n) (fsc_offset != $past(
+      fsc_offset
+  )) |-> $past(
+      fsc_update_swap
+  ))
+  else $error("threshold offset changed without an update swap");
+
+  // ---------------------------------------------------------------------------
+  // Weight updates
+  // ---------------------------------------------------------------------------
+  localparam integer CHK_APPLY_GAP = VL_FSC_DECIDE - 1;
+
+  int unsigned chk_since_swap;
+  int unsigned chk_since_decision;
+  int unsigned chk_weight_sum;
+  logic        chk_budget_on;
+  logic [15:0] chk_dec_thresh;
+  logic [15:0] chk_dec_max;
+  logic        chk_regs_moved;
+  logic        chk_limit_known;
+
+  always_comb begin
+    chk_weight_sum = 0;
+    chk_budget_on  = 1'b0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      chk_weight_sum += fsc_weight[16*c+:16];
+      if (reg_act_enable[c] && reg_act_budget[16*c+:16] != 16'd0) chk_budget_on = 1'b1;
+    end
+  end
+
+  // The offset bound is known only while THRESH and THR_MAX are those of the
+  // decision that last raised the offset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chk_since_swap     <= VL_DRAIN_CYC;
+      chk_since_decision <= 0;
+      chk_dec_thresh     <= '0;
+      chk_dec_max        <= '0;
+      chk_regs_moved     <= 1'b0;
+      chk_limit_known    <= 1'b1;
+    end else begin
+      if (seq_frame_start && (seq_commit_apply || fsc_update_swap)) chk_since_swap <= 1;
+      else if (chk_since_swap < VL_DRAIN_CYC) chk_since_swap <= chk_since_swap + 1;
+
+      if (fsc_dec_update) chk_since_decision <= 1;
+      else if (chk_since_decision < 2 * VL_FSC_DECIDE) chk_since_decision <= chk_since_decision + 1;
+
+      if (fsc_dec_update) begin
+        chk_dec_thresh <= reg_threshold;
+        chk_dec_max    <= reg_fsc_thr[31:16];
+        chk_regs_moved <= 1'b0;
+      end else if (reg_threshold != chk_dec_thresh || reg_fsc_thr[31:16] != chk_dec_max) begin
+        chk_regs_moved <= 1'b1;
+      end
+
+      if (reg_threshold != $past(reg_threshold) || reg_fsc_thr[31:16] != $past(reg_fsc_thr[31:16]))
+        chk_limit_known <= 1'b0;
+      else if (fsc_thr_raised && !chk_regs_moved) chk_limit_known <= 1'b1;
+    end
+  end
+
+  a_update_swap_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_update_swap |-> seq_frame_start && !seq_cfr_hold)
+  else $error("update applied away from a frame start or during a CFR hold");
+
+  a_update_swap_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_update_swap |-> (chk_since_decision >= CHK_APPLY_GAP))
+  else $error("update applied before F' + 2*VL_FSC_DECIDE");
+
+  a_one_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seq_frame_start && (seq_commit_apply || fsc_update_swap)) |->
+      !(seq_commit_apply && fsc_update_swap) && !(fsc_update_pend && seq_commit_pending))
+  else $error("commit and update both lead to one swap");
+
+  a_pend_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fsc_update_pend && seq_commit_pending))
+  else $error("UPDATE_PEND and COMMIT_PEND set together");
+
+  a_decision_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_dec_update |-> $past(seq_frame_start, VL_FSC_DECIDE + 1))
+  else $error("update decided away from edge F' + VL_FSC_DECIDE");
+
+  a_decision_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_dec_update |-> !fsc_update_pend && !seq_commit_pending && !reg_cmd_commit)
+  else $error("update decided while a commit or another update is open");
+
+  a_pend_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(fsc_update_pend) |-> $past(fsc_dec_update))
+  else $error("UPDATE_PEND set without a decision");
+
+  a_pend_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(fsc_update_pend) |-> $past(fsc_update_swap || reg_cmd_commit))
+  else $error("UPDATE_PEND cleared without a swap or a commit");
+
+  a_swap_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_update_swap |-> fsc_update_pend)
+  else $error("update applied without UPDATE_PEND");
+
+  a_wr_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_pulse_wr_en |-> (chk_since_swap >= VL_DRAIN_CYC))
+  else $error("idle bank written before the drain interval");
+
+  a_weight_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_weight_sum <= VL_PULSE_ONE)
+  else $error("weights sum to more than 16384");
+
+  a_weight_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_budget_on |-> (chk_weight_sum != 0))
+  else $error("carrier enabled with every weight zero");
+
+  a_raise_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_thr_raised |=> (32'(chk_dec_thresh) + 32'(fsc_offset_new) <= 32'(chk_dec_max)))
+  else $error("threshold raised beyond THR_MAX");
+
+  a_offset_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_limit_known || fsc_offset == 16'd0) |->
+      (32'(reg_threshold) + 32'(fsc_offset) <=
+       ((reg_threshold > reg_fsc_thr[31:16]) ? 32'(reg_threshold) : 32'(reg_fsc_thr[31:16]))))
+  else $error("THRESH + O above max(THRESH, THR_MAX)");
 
 endmodule
