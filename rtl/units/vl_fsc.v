@@ -176,7 +176,8 @@ module vl_fsc #(
   wire                   fsc_load_en;
   wire                   fsc_load_bank;
   wire                   fsc_load_valid;
-  wire [VL_THRESH_W-1:0] fsc_load_offset;
+  wire [  VL_THRESH_W:0] fsc_sum_now;
+  wire [  VL_THRESH_W:0] fsc_sum_new;
   wire [  VL_THRESH_W:0] fsc_load_sum;
   wire [VL_THRESH_W-1:0] fsc_load_thresh;
   wire [VL_WINDOW_W-1:0] fsc_load_window;
@@ -188,8 +189,9 @@ module vl_fsc #(
   assign fsc_load_bank = fsc_apply ? fsc_idle_bank : fsc_bank_sel;
   assign fsc_load_valid = fsc_apply ? fsc_new_valid : fsc_bank_valid;
   assign fsc_load_en = seq_cfr_hold ? fsc_cfr_en : reg_cfr_en;
-  assign fsc_load_offset = fsc_update_swap ? fsc_offset_new : fsc_offset;
-  assign fsc_load_sum = {1'b0, reg_threshold} + {1'b0, fsc_load_offset};
+  assign fsc_sum_now = {1'b0, reg_threshold} + {1'b0, fsc_offset};
+  assign fsc_sum_new = {1'b0, reg_threshold} + {1'b0, fsc_offset_new};
+  assign fsc_load_sum = fsc_update_swap ? fsc_sum_new : fsc_sum_now;
   assign fsc_load_thresh = seq_cfr_hold ? fsc_ctx_thresh[VL_THRESH_W*fsc_ctx_tag+:VL_THRESH_W]
                          : fsc_load_sum[VL_THRESH_W] ? {VL_THRESH_W{1'b1}}
                                                      : fsc_load_sum[VL_THRESH_W-1:0];
@@ -217,9 +219,11 @@ module vl_fsc #(
   // ---------------------------------------------------------------------------
   // Frame records
   // ---------------------------------------------------------------------------
+  reg                  fsc_frame_started;
   reg  [FSC_REC_W-1:0] fsc_frame_seq;
   wire [FSC_REC_W-1:0] fsc_frame_next;
-  wire [FSC_CFG_W-1:0] fsc_load_cfg;
+  wire [FSC_REC_W-1:0] fsc_frame_prev;
+  wire [FSC_CFG_W-1:0] fsc_ctx_cfg;
   wire                 fsc_disturb;
 
   wire [FSC_NUM_REC-1:0] fsc_rec_decide;
@@ -228,14 +232,26 @@ module vl_fsc #(
   // A frame is spoiled by any commit or update activity from its own start
   // edge through its decision edge, both cycles included.
   assign fsc_frame_next = fsc_frame_seq + 1'b1;
-  assign fsc_load_cfg = {fsc_load_en, fsc_load_window, fsc_load_thresh};
+  assign fsc_frame_prev = fsc_frame_seq - 1'b1;
   assign fsc_disturb = fsc_commit_seen || fsc_update_pend;
+
+  // The context of a frame is read from the context registers in the cycle
+  // after its frame start, which keeps the compare off the threshold adder.
+  assign fsc_ctx_cfg = {
+    fsc_cfr_en,
+    fsc_ctx_window[VL_WINDOW_W*fsc_ctx_tag+:VL_WINDOW_W],
+    fsc_ctx_thresh[VL_THRESH_W*fsc_ctx_tag+:VL_THRESH_W]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsc_frame_seq <= {FSC_REC_W{1'b0}};
-    end else if (seq_frame_start) begin
-      fsc_frame_seq <= fsc_frame_next;
+      fsc_frame_started <= 1'b0;
+      fsc_frame_seq     <= {FSC_REC_W{1'b0}};
+    end else begin
+      fsc_frame_started <= seq_frame_start;
+      if (seq_frame_start) begin
+        fsc_frame_seq <= fsc_frame_next;
+      end
     end
   end
 
@@ -253,7 +269,9 @@ module vl_fsc #(
       localparam [FSC_REC_W-1:0] FSC_REC_ID = rec;
 
       wire fsc_rec_open = seq_frame_start && (fsc_frame_next == FSC_REC_ID);
+      wire fsc_rec_load = fsc_frame_started && (fsc_frame_seq == FSC_REC_ID);
       wire fsc_rec_end = seq_frame_start && (fsc_frame_seq == FSC_REC_ID) && fsc_rec_busy && !fsc_rec_ended;
+      wire fsc_rec_next = fsc_frame_started && (fsc_frame_prev == FSC_REC_ID) && fsc_rec_ended;
 
       assign fsc_rec_decide[rec] = fsc_rec_busy && fsc_rec_ended && (fsc_rec_age == FSC_AGE_DECIDE);
       assign fsc_rec_fit[rec] = fsc_rec_clean && !fsc_disturb && fsc_rec_active && fsc_rec_same;
@@ -271,17 +289,21 @@ module vl_fsc #(
           fsc_rec_busy   <= 1'b1;
           fsc_rec_ended  <= 1'b0;
           fsc_rec_clean  <= !fsc_disturb;
-          fsc_rec_active <= fsc_load_en && fsc_load_valid;
           fsc_rec_same   <= 1'b0;
-          fsc_rec_cfg    <= fsc_load_cfg;
           fsc_rec_age    <= {FSC_AGE_W{1'b0}};
         end else begin
           if (fsc_disturb) begin
             fsc_rec_clean <= 1'b0;
           end
+          if (fsc_rec_load) begin
+            fsc_rec_active <= fsc_ctx_active[fsc_ctx_tag];
+            fsc_rec_cfg    <= fsc_ctx_cfg;
+          end
+          if (fsc_rec_next) begin
+            fsc_rec_same <= (fsc_rec_cfg == fsc_ctx_cfg);
+          end
           if (fsc_rec_end) begin
             fsc_rec_ended <= 1'b1;
-            fsc_rec_same  <= (fsc_rec_cfg == fsc_load_cfg);
             fsc_rec_age   <= {{FSC_AGE_W - 1{1'b0}}, 1'b1};
           end else if (fsc_rec_decide[rec]) begin
             fsc_rec_busy <= 1'b0;
