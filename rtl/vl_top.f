@@ -17,6 +17,7 @@ rtl/common/vl_fp_rsqrt.v
 rtl/units/vl_pk.v
 rtl/units/vl_cpg.v
 rtl/units/vl_fsc_synth.v
+rtl/units/vl_fsc_meas.v
 rtl/units/vl_fsc.v
 rtl/units/vl_act_lim.v
 rtl/units/vl_act.v
