@@ -11,7 +11,7 @@ MODEL_F := rtl/vl_models.f
 MODEL_FILES := $(shell cat $(MODEL_F))
 TB_F    := dv/tb.f
 TESTS   := dv/cases/tests.txt
-UNIT_TESTS := vl_nwt_tb
+UNIT_TESTS := vl_nwt_tb vl_fsc_meas_tb
 
 include tools/tools.mk
 include syn/libs.mk
