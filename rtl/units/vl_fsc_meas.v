@@ -56,7 +56,7 @@ module vl_fsc_meas #(
   localparam [MEAS_LEAD_W-1:0] MEAS_LEAD_LOAD = MEAS_LEAD[MEAS_LEAD_W-1:0];
   localparam [MEAS_LEAD_W-1:0] MEAS_LEAD_LAST = {{(MEAS_LEAD_W - 1) {1'b0}}, 1'b1};
 
-  // The last sum of a frame is formed 22 cycles after the next frame's first
+  // The last sum of a frame is formed 24 cycles after the next frame's first
   // slot enters stage 0, and the sums are copied out 33 cycles after it.
   localparam integer MEAS_DRAIN = 32;
   localparam integer MEAS_DRAIN_W = $clog2(MEAS_DRAIN + 1);
@@ -75,8 +75,8 @@ module vl_fsc_meas #(
   // per-carrier sequence after a decimated output, one bit per cycle
   localparam integer MEAS_STEP_COMB = 0;  // steps 0..5, comb halves
   localparam integer MEAS_STEP_SCALE = 6;
-  localparam integer MEAS_STEP_SQUARE = 7;  // steps 7..10, one square each
-  localparam integer MEAS_STEPS = 11;
+  localparam integer MEAS_STEP_SQUARE = 7;  // steps 7..10, one operand each
+  localparam integer MEAS_STEPS = 12;
 
   // ---------------------------------------------------------------------------
   // Frame lead
@@ -176,7 +176,7 @@ module vl_fsc_meas #(
   // ---------------------------------------------------------------------------
   // Bit k of the first-slot pipe belongs to stage k, bit k of the other
   // pipes to stage k + 1.
-  localparam integer MEAS_FLAG_DEPTH = 8;
+  localparam integer MEAS_FLAG_DEPTH = 9;
 
   reg [MEAS_FLAG_DEPTH-1:0] meas_first_pipe;
   reg [MEAS_FLAG_DEPTH-2:0] meas_settled_pipe;
@@ -191,11 +191,11 @@ module vl_fsc_meas #(
     end
   end
 
-  // A decimated output at stage 7 belongs to the previous frame when a newer
-  // first slot is still in stages 0 to 6, because the settings have moved on.
-  wire meas_old_s7;
+  // A decimated output at stage 8 belongs to the previous frame when a newer
+  // first slot is still in stages 0 to 7, because the settings have moved on.
+  wire meas_old_s8;
 
-  assign meas_old_s7 = |meas_first_pipe[6:0];
+  assign meas_old_s8 = |meas_first_pipe[7:0];
 
   // ---------------------------------------------------------------------------
   // Stage 1: CFR input and saturated removed signal
@@ -286,7 +286,7 @@ module vl_fsc_meas #(
       assign meas_dec_mask        = {MEAS_DEC_W{1'b1}} >> meas_car_class;
 
       // -----------------------------------------------------------------------
-      // Decimation flags, stages 1 to 7
+      // Decimation flags, stages 1 to 8
       // -----------------------------------------------------------------------
       reg [MEAS_FLAG_DEPTH-2:0] meas_dec_pipe;
 
@@ -326,46 +326,63 @@ module vl_fsc_meas #(
       );
 
       // -----------------------------------------------------------------------
-      // Stage 3: downmix products
+      // Stage 3: operand copies, stage 4: downmix products
       // -----------------------------------------------------------------------
-      wire signed [VL_SINCOS_W-1:0] meas_cos;
-      wire signed [VL_SINCOS_W-1:0] meas_sin;
+      // Each carrier takes its own copy of the sample and of the table words,
+      // so no register drives more than two multipliers. The copies are kept
+      // apart in synthesis, which would otherwise join the equal registers.
+      (* keep *) reg signed [VL_SAMPLE_W-1:0] meas_x_i_s3;
+      (* keep *) reg signed [VL_SAMPLE_W-1:0] meas_x_q_s3;
+      (* keep *) reg signed [VL_SAMPLE_W-1:0] meas_rs_i_s3;
+      (* keep *) reg signed [VL_SAMPLE_W-1:0] meas_rs_q_s3;
+      (* keep *) reg signed [VL_SINCOS_W-1:0] meas_cos_x_s3;
+      (* keep *) reg signed [VL_SINCOS_W-1:0] meas_sin_x_s3;
+      (* keep *) reg signed [VL_SINCOS_W-1:0] meas_cos_r_s3;
+      (* keep *) reg signed [VL_SINCOS_W-1:0] meas_sin_r_s3;
 
-      reg signed  [MEAS_PROD_W-1:0] meas_xc_i_s3;
-      reg signed  [MEAS_PROD_W-1:0] meas_xs_q_s3;
-      reg signed  [MEAS_PROD_W-1:0] meas_xc_q_s3;
-      reg signed  [MEAS_PROD_W-1:0] meas_xs_i_s3;
-      reg signed  [MEAS_PROD_W-1:0] meas_rc_i_s3;
-      reg signed  [MEAS_PROD_W-1:0] meas_rs_q_s3;
-      reg signed  [MEAS_PROD_W-1:0] meas_rc_q_s3;
-      reg signed  [MEAS_PROD_W-1:0] meas_rs_i_s3;
-
-      assign meas_cos = $signed(meas_cos_s2);
-      assign meas_sin = $signed(meas_sin_s2);
+      reg signed  [MEAS_PROD_W-1:0] meas_xc_i_s4;
+      reg signed  [MEAS_PROD_W-1:0] meas_xs_q_s4;
+      reg signed  [MEAS_PROD_W-1:0] meas_xc_q_s4;
+      reg signed  [MEAS_PROD_W-1:0] meas_xs_i_s4;
+      reg signed  [MEAS_PROD_W-1:0] meas_rc_i_s4;
+      reg signed  [MEAS_PROD_W-1:0] meas_rs_q_s4;
+      reg signed  [MEAS_PROD_W-1:0] meas_rc_q_s4;
+      reg signed  [MEAS_PROD_W-1:0] meas_rs_i_s4;
 
       always @(posedge clk) begin
-        meas_xc_i_s3 <= meas_x_i_s2 * meas_cos;
-        meas_xs_q_s3 <= meas_x_q_s2 * meas_sin;
-        meas_xc_q_s3 <= meas_x_q_s2 * meas_cos;
-        meas_xs_i_s3 <= meas_x_i_s2 * meas_sin;
-        meas_rc_i_s3 <= meas_rs_i_s2 * meas_cos;
-        meas_rs_q_s3 <= meas_rs_q_s2 * meas_sin;
-        meas_rc_q_s3 <= meas_rs_q_s2 * meas_cos;
-        meas_rs_i_s3 <= meas_rs_i_s2 * meas_sin;
+        meas_x_i_s3   <= meas_x_i_s2;
+        meas_x_q_s3   <= meas_x_q_s2;
+        meas_rs_i_s3  <= meas_rs_i_s2;
+        meas_rs_q_s3  <= meas_rs_q_s2;
+        meas_cos_x_s3 <= meas_cos_s2;
+        meas_sin_x_s3 <= meas_sin_s2;
+        meas_cos_r_s3 <= meas_cos_s2;
+        meas_sin_r_s3 <= meas_sin_s2;
+      end
+
+      always @(posedge clk) begin
+        meas_xc_i_s4 <= meas_x_i_s3 * meas_cos_x_s3;
+        meas_xs_q_s4 <= meas_x_q_s3 * meas_sin_x_s3;
+        meas_xc_q_s4 <= meas_x_q_s3 * meas_cos_x_s3;
+        meas_xs_i_s4 <= meas_x_i_s3 * meas_sin_x_s3;
+        meas_rc_i_s4 <= meas_rs_i_s3 * meas_cos_r_s3;
+        meas_rs_q_s4 <= meas_rs_q_s3 * meas_sin_r_s3;
+        meas_rc_q_s4 <= meas_rs_q_s3 * meas_cos_r_s3;
+        meas_rs_i_s4 <= meas_rs_i_s3 * meas_sin_r_s3;
       end
 
       // -----------------------------------------------------------------------
-      // Stage 4: downmix sums, truncated
+      // Stage 5: downmix sums, truncated
       // -----------------------------------------------------------------------
       wire signed [MEAS_SUM_W-1:0] meas_x_re_sum;
       wire signed [MEAS_SUM_W-1:0] meas_x_im_sum;
       wire signed [MEAS_SUM_W-1:0] meas_r_re_sum;
       wire signed [MEAS_SUM_W-1:0] meas_r_im_sum;
 
-      assign meas_x_re_sum = meas_xc_i_s3 + meas_xs_q_s3;
-      assign meas_x_im_sum = meas_xc_q_s3 - meas_xs_i_s3;
-      assign meas_r_re_sum = meas_rc_i_s3 + meas_rs_q_s3;
-      assign meas_r_im_sum = meas_rc_q_s3 - meas_rs_i_s3;
+      assign meas_x_re_sum = meas_xc_i_s4 + meas_xs_q_s4;
+      assign meas_x_im_sum = meas_xc_q_s4 - meas_xs_i_s4;
+      assign meas_r_re_sum = meas_rc_i_s4 + meas_rs_q_s4;
+      assign meas_r_im_sum = meas_rc_q_s4 - meas_rs_i_s4;
 
       // -----------------------------------------------------------------------
       // Decimated output of the carrier
@@ -377,7 +394,7 @@ module vl_fsc_meas #(
       reg [MEAS_STEPS-1:0] meas_step;
 
       // The comb history is cleared by the frame's first slot reaching stage
-      // 7, so the frame's first output sees zeros before it.
+      // 8, so the frame's first output sees zeros before it.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           meas_fresh    <= 1'b1;
@@ -386,17 +403,17 @@ module vl_fsc_meas #(
           meas_ev_class <= {MEAS_CLS_W{1'b0}};
           meas_step     <= {MEAS_STEPS{1'b0}};
         end else begin
-          if (meas_first_pipe[7]) begin
+          if (meas_first_pipe[8]) begin
             meas_fresh <= 1'b1;
-          end else if (meas_dec_pipe[6]) begin
+          end else if (meas_dec_pipe[7]) begin
             meas_fresh    <= 1'b0;
             meas_ev_first <= meas_fresh;
-            meas_ev_class <= meas_old_s7 ? meas_car_class_prev : meas_car_class;
-            meas_ev_count <= meas_settled_pipe[6] &&
-                             (meas_old_s7 ? meas_car_enable_prev : meas_car_enable);
+            meas_ev_class <= meas_old_s8 ? meas_car_class_prev : meas_car_class;
+            meas_ev_count <= meas_settled_pipe[7] &&
+                             (meas_old_s8 ? meas_car_enable_prev : meas_car_enable);
           end
 
-          meas_step <= {meas_step[MEAS_STEPS-2:0], meas_dec_pipe[6] && !meas_first_pipe[7]};
+          meas_step <= {meas_step[MEAS_STEPS-2:0], meas_dec_pipe[7] && !meas_first_pipe[8]};
         end
       end
 
@@ -406,12 +423,12 @@ module vl_fsc_meas #(
       wire [MEAS_CHANNELS*VL_SAMPLE_W-1:0] meas_out;
 
       for (ch = 0; ch < MEAS_CHANNELS; ch = ch + 1) begin : g_ch
-        // Stage 4: downmix sum of the channel, truncated
+        // Stage 5: downmix sum of the channel, truncated
         wire [                       MEAS_SUM_W-1:0] meas_mix_sum;
         wire [                     VL_FSC_MIX_W-1:0] meas_mix;
         wire [MEAS_SUM_W-VL_FSC_MIX_W-MEAS_FRAC-1:0] meas_mix_sign_unused;
         wire [                        MEAS_FRAC-1:0] meas_mix_frac_unused;
-        reg  [                     VL_FSC_MIX_W-1:0] meas_mix_s4;
+        reg  [                     VL_FSC_MIX_W-1:0] meas_mix_s5;
 
         assign meas_mix_sum = (ch == 0) ? meas_x_re_sum :
                               (ch == 1) ? meas_x_im_sum :
@@ -419,7 +436,7 @@ module vl_fsc_meas #(
         assign {meas_mix_sign_unused, meas_mix, meas_mix_frac_unused} = meas_mix_sum;
 
         always @(posedge clk) begin
-          meas_mix_s4 <= meas_mix;
+          meas_mix_s5 <= meas_mix;
         end
 
         // Integrators in two halves, each upper half one cycle behind its
@@ -433,7 +450,7 @@ module vl_fsc_meas #(
         reg                    meas_i1_carry;
         reg                    meas_i2_carry;
         reg                    meas_i3_carry;
-        reg                    meas_mix_sign_s5;
+        reg                    meas_mix_sign_s6;
 
         wire [MEAS_HALF_W-1:0] meas_mix_lo;
         wire [MEAS_HALF_W-1:0] meas_mix_hi;
@@ -448,23 +465,23 @@ module vl_fsc_meas #(
         wire [MEAS_HALF_W-1:0] meas_i3_hi_base;
 
         assign meas_mix_lo = {
-          {(MEAS_HALF_W - VL_FSC_MIX_W) {meas_mix_s4[VL_FSC_MIX_W-1]}}, meas_mix_s4
+          {(MEAS_HALF_W - VL_FSC_MIX_W) {meas_mix_s5[VL_FSC_MIX_W-1]}}, meas_mix_s5
         };
-        assign meas_mix_hi = {MEAS_HALF_W{meas_mix_sign_s5}};
+        assign meas_mix_hi = {MEAS_HALF_W{meas_mix_sign_s6}};
 
-        assign meas_i1_lo_base = meas_first_pipe[4] ? {MEAS_HALF_W{1'b0}} : meas_i1_lo;
-        assign meas_i1_hi_base = meas_first_pipe[5] ? {MEAS_HALF_W{1'b0}} : meas_i1_hi;
-        assign meas_i2_lo_base = meas_first_pipe[5] ? {MEAS_HALF_W{1'b0}} : meas_i2_lo;
-        assign meas_i2_hi_base = meas_first_pipe[6] ? {MEAS_HALF_W{1'b0}} : meas_i2_hi;
-        assign meas_i3_lo_base = meas_first_pipe[6] ? {MEAS_HALF_W{1'b0}} : meas_i3_lo;
-        assign meas_i3_hi_base = meas_first_pipe[7] ? {MEAS_HALF_W{1'b0}} : meas_i3_hi;
+        assign meas_i1_lo_base = meas_first_pipe[5] ? {MEAS_HALF_W{1'b0}} : meas_i1_lo;
+        assign meas_i1_hi_base = meas_first_pipe[6] ? {MEAS_HALF_W{1'b0}} : meas_i1_hi;
+        assign meas_i2_lo_base = meas_first_pipe[6] ? {MEAS_HALF_W{1'b0}} : meas_i2_lo;
+        assign meas_i2_hi_base = meas_first_pipe[7] ? {MEAS_HALF_W{1'b0}} : meas_i2_hi;
+        assign meas_i3_lo_base = meas_first_pipe[7] ? {MEAS_HALF_W{1'b0}} : meas_i3_lo;
+        assign meas_i3_hi_base = meas_first_pipe[8] ? {MEAS_HALF_W{1'b0}} : meas_i3_hi;
 
         assign meas_i1_lo_sum = {1'b0, meas_i1_lo_base} + {1'b0, meas_mix_lo};
         assign meas_i2_lo_sum = {1'b0, meas_i2_lo_base} + {1'b0, meas_i1_lo};
         assign meas_i3_lo_sum = {1'b0, meas_i3_lo_base} + {1'b0, meas_i2_lo};
 
         always @(posedge clk) begin
-          meas_mix_sign_s5 <= meas_mix_s4[VL_FSC_MIX_W-1];
+          meas_mix_sign_s6 <= meas_mix_s5[VL_FSC_MIX_W-1];
           {meas_i1_carry, meas_i1_lo} <= meas_i1_lo_sum;
           {meas_i2_carry, meas_i2_lo} <= meas_i2_lo_sum;
           {meas_i3_carry, meas_i3_lo} <= meas_i3_lo_sum;
@@ -510,7 +527,7 @@ module vl_fsc_meas #(
                               {{(MEAS_HALF_W - 1) {1'b0}}, meas_borrow};
 
         always @(posedge clk) begin
-          if (meas_dec_pipe[6]) meas_work_lo <= meas_i3_lo;
+          if (meas_dec_pipe[7]) meas_work_lo <= meas_i3_lo;
           else if (meas_lo_step) {meas_borrow, meas_work_lo} <= meas_comb_lo;
 
           if (meas_step[MEAS_STEP_COMB]) meas_work_hi <= meas_i3_hi;
@@ -550,6 +567,7 @@ module vl_fsc_meas #(
       // Power and frame sums
       // -----------------------------------------------------------------------
       reg signed [ VL_SAMPLE_W-1:0] meas_sq_in;
+      reg signed [ VL_SAMPLE_W-1:0] meas_sq_in_s;
       reg        [   MEAS_SQ_W-1:0] meas_sq;
       reg                           meas_sq_x;
       reg                           meas_sq_r;
@@ -576,13 +594,14 @@ module vl_fsc_meas #(
         endcase
       end
 
-      assign meas_square = meas_sq_in * meas_sq_in;
+      assign meas_square = meas_sq_in_s * meas_sq_in_s;
       assign meas_sq_lo = meas_sq[MEAS_ACC_HALF-1:0];
       assign meas_acc_x_sum = {1'b0, meas_acc_x_lo} + {1'b0, meas_sq_lo};
       assign meas_acc_r_sum = {1'b0, meas_acc_r_lo} + {1'b0, meas_sq_lo};
 
       always @(posedge clk) begin
-        meas_sq <= meas_square;
+        meas_sq_in_s <= meas_sq_in;
+        meas_sq      <= meas_square;
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -599,9 +618,9 @@ module vl_fsc_meas #(
           meas_acc_r_top   <= {MEAS_SQ_HIGH{1'b0}};
         end else begin
           meas_sq_x <= meas_ev_count &&
-                       (meas_step[MEAS_STEP_SQUARE] || meas_step[MEAS_STEP_SQUARE+1]);
+                       (meas_step[MEAS_STEP_SQUARE+1] || meas_step[MEAS_STEP_SQUARE+2]);
           meas_sq_r <= meas_ev_count &&
-                       (meas_step[MEAS_STEP_SQUARE+2] || meas_step[MEAS_STEP_SQUARE+3]);
+                       (meas_step[MEAS_STEP_SQUARE+3] || meas_step[MEAS_STEP_SQUARE+4]);
 
           if (meas_clear) begin
             meas_acc_x_lo <= {MEAS_ACC_HALF{1'b0}};
