@@ -14,9 +14,11 @@ rtl/common/vl_fp_from_int.v
 rtl/common/vl_fp_to_int.v
 rtl/common/vl_fp_recip.v
 rtl/common/vl_fp_rsqrt.v
+rtl/common/vl_fsc_corr_rom.v
 rtl/units/vl_pk.v
 rtl/units/vl_cpg.v
 rtl/units/vl_fsc_synth.v
+rtl/units/vl_fsc_ctl.v
 rtl/units/vl_fsc.v
 rtl/units/vl_act_lim.v
 rtl/units/vl_act.v
