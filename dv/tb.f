@@ -6,6 +6,7 @@ dv/checkers/vl_apb_chk.sv
 dv/checkers/vl_pk_chk.sv
 dv/checkers/vl_cpg_chk.sv
 dv/checkers/vl_fsc_chk.sv
+dv/checkers/vl_fsc_ctl_chk.sv
 dv/checkers/vl_act_chk.sv
 dv/checkers/vl_reg_chk.sv
 dv/checkers/vl_seq_chk.sv

@@ -8,6 +8,8 @@ bind vl_cpg vl_cpg_chk u_cpg_chk (.*);
 
 bind vl_fsc vl_fsc_chk #(.NUM_CARRIERS(NUM_CARRIERS)) u_fsc_chk (.*);
 
+bind vl_fsc_ctl vl_fsc_ctl_chk #(.NUM_CARRIERS(NUM_CARRIERS)) u_fsc_ctl_chk (.*);
+
 bind vl_act vl_act_chk #(
     .DPD_ORDER (DPD_ORDER),
     .DPD_MEMORY(DPD_MEMORY)
