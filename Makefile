@@ -11,7 +11,7 @@ MODEL_F := rtl/vl_models.f
 MODEL_FILES := $(shell cat $(MODEL_F))
 TB_F    := dv/tb.f
 TESTS   := dv/cases/tests.txt
-UNIT_TESTS := vl_nwt_tb
+UNIT_TESTS := vl_nwt_tb vl_fsc_ctl_tb
 
 include tools/tools.mk
 include syn/libs.mk
@@ -60,7 +60,14 @@ test-sim:
 UNIT_SIM  = $(subst {flist},dv/unit/$$top.f,$(subst {top},$$top,$(subst {seed},1,$(subst {defines},,$(subst {plusargs},,$(SIM_TEMPLATE))))))
 UNIT_INIT = $(subst {seed},1,$(subst vl_top,$${top%_tb},$(SIM_RANDOM_INIT)))
 
-test-unit:
+# The fair-share control testbench reads vectors from build/unit by default
+FSC_CTL_VECTORS := $(BUILD)/unit/vl_fsc_ctl_vectors.txt
+
+$(FSC_CTL_VECTORS): dv/unit/vl_fsc_ctl_vectors.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --out $@
+
+test-unit: $(FSC_CTL_VECTORS)
 	@mkdir -p $(BUILD)/unit
 	@passed=0; failed=0; \
 	for top in $(UNIT_TESTS); do \
