@@ -110,6 +110,7 @@ module vl_fsc_ctl #(
   localparam RECIP_NOISE = 1'b0;
   localparam RECIP_SUM = 1'b1;
 
+  localparam integer CVT_PIPE = VL_FP_CVT_LAT + 1;  // operand register first
   localparam integer CVT_TAG_W = 1 + CVT_OP_W + CTL_IDX_W + CTL_EXP_W;
   localparam integer MUL_TAG_W = 1 + MUL_OP_W + CTL_IDX_W;
   localparam integer ADD_TAG_W = 2;
@@ -415,20 +416,28 @@ module vl_fsc_ctl #(
   // Converter
   // ---------------------------------------------------------------------------
   wire [ CTL_FP_W-1:0] cvt_y;
-  reg  [CVT_TAG_W-1:0] cvt_tag        [0:VL_FP_CVT_LAT-1];
+  reg  [CVT_TAG_W-1:0] cvt_tag        [0:CVT_PIPE-1];
   wire                 cvt_valid;
   wire [ CVT_OP_W-1:0] cvt_done_op;
   wire [CTL_IDX_W-1:0] cvt_done_idx;
   wire [CTL_EXP_W-1:0] cvt_done_scale;
   wire [ CTL_FP_W-1:0] cvt_scaled;
 
+  // The converter negates its input before the first register, so the
+  // operand mux gets a register of its own ahead of it.
+  reg  [CTL_ACC_W-1:0] cvt_int_s0;
+
+  always @(posedge clk) begin
+    cvt_int_s0 <= cvt_int;
+  end
+
   vl_fp_from_int u_cvt (
       .clk   (clk),
-      .fp_int(cvt_int),
+      .fp_int(cvt_int_s0),
       .fp_y  (cvt_y)
   );
 
-  assign {cvt_valid, cvt_done_op, cvt_done_idx, cvt_done_scale} = cvt_tag[VL_FP_CVT_LAT-1];
+  assign {cvt_valid, cvt_done_op, cvt_done_idx, cvt_done_scale} = cvt_tag[CVT_PIPE-1];
   assign cvt_scaled = (cvt_y[CTL_FRAC_W+:CTL_EXP_W] == CTL_EXP_ZERO) ? CTL_FP_ZERO :
       {cvt_y[CTL_MAG_W], cvt_y[CTL_FRAC_W+:CTL_EXP_W] + cvt_done_scale, cvt_y[CTL_FRAC_W-1:0]};
 
@@ -505,7 +514,7 @@ module vl_fsc_ctl #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (stage = 0; stage < VL_FP_CVT_LAT; stage = stage + 1) begin
+      for (stage = 0; stage < CVT_PIPE; stage = stage + 1) begin
         cvt_tag[stage] <= {CVT_TAG_W{1'b0}};
       end
       for (stage = 0; stage < VL_FP_MUL_LAT; stage = stage + 1) begin
@@ -526,7 +535,7 @@ module vl_fsc_ctl #(
       add_tag[0]   <= {add_issue & !meas_done, add_op};
       recip_tag[0] <= {recip_issue & !meas_done, recip_op, ctl_pick};
       rsqrt_tag[0] <= {rsqrt_issue & !meas_done, ctl_pick};
-      for (stage = 1; stage < VL_FP_CVT_LAT; stage = stage + 1) begin
+      for (stage = 1; stage < CVT_PIPE; stage = stage + 1) begin
         cvt_tag[stage] <= meas_done ? {CVT_TAG_W{1'b0}} : cvt_tag[stage-1];
       end
       for (stage = 1; stage < VL_FP_MUL_LAT; stage = stage + 1) begin
@@ -734,7 +743,7 @@ module vl_fsc_ctl #(
     end
 
     unit_busy = judge_valid_s1 | trunc_valid_s1;
-    for (lane = 0; lane < VL_FP_CVT_LAT; lane = lane + 1) begin
+    for (lane = 0; lane < CVT_PIPE; lane = lane + 1) begin
       unit_busy = unit_busy | cvt_tag[lane][CVT_TAG_W-1];
     end
     for (lane = 0; lane < VL_FP_MUL_LAT; lane = lane + 1) begin
