@@ -60,8 +60,9 @@ test-sim:
 UNIT_SIM  = $(subst {flist},dv/unit/$$top.f,$(subst {top},$$top,$(subst {seed},1,$(subst {defines},,$(subst {plusargs},,$(SIM_TEMPLATE))))))
 UNIT_INIT = $(subst {seed},1,$(subst vl_top,$${top%_tb},$(SIM_RANDOM_INIT)))
 
-# The fair-share control testbench reads vectors from build/unit by default
-FSC_CTL_VECTORS := $(BUILD)/unit/vl_fsc_ctl_vectors.txt
+# Unit runs take no plusargs, so the fair-share control testbench reads its
+# vectors from this fixed path whatever BUILD is
+FSC_CTL_VECTORS := build/unit/vl_fsc_ctl_vectors.txt
 
 $(FSC_CTL_VECTORS): dv/unit/vl_fsc_ctl_vectors.py
 	@mkdir -p $(@D)
