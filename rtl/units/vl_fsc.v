@@ -129,11 +129,12 @@ module vl_fsc #(
   wire                                fsc_idle_bank;
   wire                                fsc_drained;
 
-  // A commit request discards an update that is still waiting, also in the
-  // frame-start cycle that would have applied it.
+  // A commit request discards an update that is still waiting. A request
+  // that completes with the frame-start cycle of the update comes too late
+  // and the update is applied.
   assign fsc_commit_seen = reg_cmd_commit || seq_commit_pending;
   assign fsc_commit_swap = seq_frame_start && seq_commit_apply;
-  assign fsc_update_swap = seq_frame_start && fsc_update_ready && !seq_cfr_hold && !fsc_commit_seen
+  assign fsc_update_swap = seq_frame_start && fsc_update_ready && !seq_cfr_hold && !seq_commit_pending
                         && (fsc_apply_wait == {FSC_AGE_W{1'b0}});
   assign fsc_apply = fsc_commit_swap || fsc_update_swap;
   assign fsc_idle_bank = !fsc_bank_sel;
@@ -229,8 +230,9 @@ module vl_fsc #(
   wire [FSC_NUM_REC-1:0] fsc_rec_decide;
   wire [FSC_NUM_REC-1:0] fsc_rec_fit;
 
-  // A frame is spoiled by any commit or update activity from its own start
-  // edge through its decision edge, both cycles included.
+  // A frame is spoiled by commit or update activity in any cycle from the one
+  // after its frame-start cycle through its decision cycle. A commit or update
+  // applied at its own frame start therefore leaves the frame usable.
   assign fsc_frame_next = fsc_frame_seq + 1'b1;
   assign fsc_frame_prev = fsc_frame_seq - 1'b1;
   assign fsc_disturb = fsc_commit_seen || fsc_update_pend;
@@ -288,7 +290,7 @@ module vl_fsc #(
         end else if (fsc_rec_open) begin
           fsc_rec_busy   <= 1'b1;
           fsc_rec_ended  <= 1'b0;
-          fsc_rec_clean  <= !fsc_disturb;
+          fsc_rec_clean  <= 1'b1;
           fsc_rec_same   <= 1'b0;
           fsc_rec_age    <= {FSC_AGE_W{1'b0}};
         end else begin
@@ -457,16 +459,17 @@ module vl_fsc #(
                      && (fsc_res_rec[fsc_dec_slot] == fsc_dec_rec);
   assign fsc_dec_update = fsc_dec_used && (|fsc_res_live[fsc_dec_slot]);
 
-  // readback and silent carriers
+  // The silent event leaves in the decision cycle, so STATUS.SILENT is set at
+  // the decision edge together with SHARE.
+  always @* begin
+    fsc_silent = fsc_dec_used && (|fsc_res_silent[fsc_dec_slot]);
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsc_share  <= {FSC_SHARE_W{1'b0}};
-      fsc_silent <= 1'b0;
-    end else begin
-      fsc_silent <= fsc_dec_used && (|fsc_res_silent[fsc_dec_slot]);
-      if (fsc_dec_used) begin
-        fsc_share <= fsc_res_share[fsc_dec_slot];
-      end
+      fsc_share <= {FSC_SHARE_W{1'b0}};
+    end else if (fsc_dec_used) begin
+      fsc_share <= fsc_res_share[fsc_dec_slot];
     end
   end
 
