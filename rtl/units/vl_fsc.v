@@ -98,27 +98,27 @@ module vl_fsc #(
   // ---------------------------------------------------------------------------
   // Swaps
   // ---------------------------------------------------------------------------
-  reg  [                       2:0] fsc_state;
-  reg                               fsc_job_commit;
-  reg                               fsc_commit_wait;
-  reg                               fsc_syn_start;
-  reg                               fsc_wgt_start;
-  reg  [                       1:0] fsc_wgt_mode;
+  reg  [                         2:0] fsc_state;
+  reg                                 fsc_job_commit;
+  reg                                 fsc_commit_wait;
+  reg                                 fsc_syn_start;
+  reg                                 fsc_wgt_start;
+  reg  [                         1:0] fsc_wgt_mode;
 
-  wire                              fsc_job_start_commit;
-  wire                              fsc_job_start_update;
-  wire                              fsc_wgt_done;
+  wire                                fsc_job_start_commit;
+  wire                                fsc_job_start_update;
+  wire                                fsc_wgt_done;
 
-  wire                              fsc_tap_valid;
+  wire                                fsc_tap_valid;
   wire [             VL_PULSE_AW-1:0] fsc_tap_addr;
   wire [              VL_PULSE_W-1:0] fsc_tap_i;
   wire [              VL_PULSE_W-1:0] fsc_tap_q;
 
   reg                                 fsc_new_valid;
   reg                                 fsc_update_ready;
-  reg  [             FSC_AGE_W-1:0] fsc_apply_wait;
-  reg  [           VL_THRESH_W-1:0] fsc_offset;
-  reg  [           VL_THRESH_W-1:0] fsc_offset_new;
+  reg  [               FSC_AGE_W-1:0] fsc_apply_wait;
+  reg  [             VL_THRESH_W-1:0] fsc_offset;
+  reg  [             VL_THRESH_W-1:0] fsc_offset_new;
   reg  [             FSC_DRAIN_W-1:0] fsc_drain_cnt;
 
   wire [NUM_CARRIERS*VL_WEIGHT_W-1:0] fsc_new_weight;
@@ -220,12 +220,12 @@ module vl_fsc #(
   // ---------------------------------------------------------------------------
   // Frame records
   // ---------------------------------------------------------------------------
-  reg                  fsc_frame_started;
-  reg  [FSC_REC_W-1:0] fsc_frame_seq;
-  wire [FSC_REC_W-1:0] fsc_frame_next;
-  wire [FSC_REC_W-1:0] fsc_frame_prev;
-  wire [FSC_CFG_W-1:0] fsc_ctx_cfg;
-  wire                 fsc_disturb;
+  reg                    fsc_frame_started;
+  reg  [  FSC_REC_W-1:0] fsc_frame_seq;
+  wire [  FSC_REC_W-1:0] fsc_frame_next;
+  wire [  FSC_REC_W-1:0] fsc_frame_prev;
+  wire [  FSC_CFG_W-1:0] fsc_ctx_cfg;
+  wire                   fsc_disturb;
 
   wire [FSC_NUM_REC-1:0] fsc_rec_decide;
   wire [FSC_NUM_REC-1:0] fsc_rec_fit;
@@ -288,11 +288,11 @@ module vl_fsc #(
           fsc_rec_cfg    <= {FSC_CFG_W{1'b0}};
           fsc_rec_age    <= {FSC_AGE_W{1'b0}};
         end else if (fsc_rec_open) begin
-          fsc_rec_busy   <= 1'b1;
-          fsc_rec_ended  <= 1'b0;
-          fsc_rec_clean  <= 1'b1;
-          fsc_rec_same   <= 1'b0;
-          fsc_rec_age    <= {FSC_AGE_W{1'b0}};
+          fsc_rec_busy  <= 1'b1;
+          fsc_rec_ended <= 1'b0;
+          fsc_rec_clean <= 1'b1;
+          fsc_rec_same  <= 1'b0;
+          fsc_rec_age   <= {FSC_AGE_W{1'b0}};
         end else begin
           if (fsc_disturb) begin
             fsc_rec_clean <= 1'b0;
@@ -323,17 +323,17 @@ module vl_fsc #(
   wire                                 meas_done;
   wire [NUM_CARRIERS*VL_FSC_ACC_W-1:0] meas_acc_x;
   wire [NUM_CARRIERS*VL_FSC_ACC_W-1:0] meas_acc_r;
-  wire [                NUM_CARRIERS-1:0] meas_enable;
-  wire [     NUM_CARRIERS*VL_CLASS_W-1:0] meas_class;
-  wire [                             4:0] meas_log2;
+  wire [             NUM_CARRIERS-1:0] meas_enable;
+  wire [  NUM_CARRIERS*VL_CLASS_W-1:0] meas_class;
+  wire [                          4:0] meas_log2;
 
   wire                                 ctl_done;
-  wire [                NUM_CARRIERS-1:0] ctl_live;
-  wire [                NUM_CARRIERS-1:0] ctl_silent;
-  wire [                NUM_CARRIERS-1:0] ctl_over_share;
+  wire [             NUM_CARRIERS-1:0] ctl_live;
+  wire [             NUM_CARRIERS-1:0] ctl_silent;
+  wire [             NUM_CARRIERS-1:0] ctl_over_share;
   wire                                 ctl_over_budget;
   wire                                 ctl_margin;
-  wire [                 FSC_SHARE_W-1:0] ctl_share;
+  wire [              FSC_SHARE_W-1:0] ctl_share;
 
   vl_fsc_meas #(
       .NUM_CARRIERS(NUM_CARRIERS)
@@ -386,15 +386,15 @@ module vl_fsc #(
   // this one reaches its decision edge, so two results are kept. The sums of
   // frame F are final before the frame start after F', so meas_done always
   // belongs to the frame before the latest frame start.
-  reg  [FSC_REC_W-1:0] fsc_meas_rec;
-  reg  [          1:0] fsc_res_valid;
-  reg  [FSC_REC_W-1:0] fsc_res_rec        [0:1];
-  reg  [NUM_CARRIERS-1:0] fsc_res_live    [0:1];
-  reg  [NUM_CARRIERS-1:0] fsc_res_silent  [0:1];
-  reg  [NUM_CARRIERS-1:0] fsc_res_over    [0:1];
-  reg  [          1:0] fsc_res_budget;
-  reg  [          1:0] fsc_res_margin;
-  reg  [FSC_SHARE_W-1:0] fsc_res_share    [0:1];
+  reg [   FSC_REC_W-1:0] fsc_meas_rec;
+  reg [             1:0] fsc_res_valid;
+  reg [   FSC_REC_W-1:0] fsc_res_rec    [0:1];
+  reg [NUM_CARRIERS-1:0] fsc_res_live   [0:1];
+  reg [NUM_CARRIERS-1:0] fsc_res_silent [0:1];
+  reg [NUM_CARRIERS-1:0] fsc_res_over   [0:1];
+  reg [             1:0] fsc_res_budget;
+  reg [             1:0] fsc_res_margin;
+  reg [ FSC_SHARE_W-1:0] fsc_res_share  [0:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -432,14 +432,14 @@ module vl_fsc #(
   // ---------------------------------------------------------------------------
   // Decision
   // ---------------------------------------------------------------------------
-  reg  [FSC_REC_W-1:0] fsc_dec_rec;
-  reg                  fsc_dec_any;
-  reg                  fsc_dec_fit;
-  integer              rec_index;
+  reg     [FSC_REC_W-1:0] fsc_dec_rec;
+  reg                     fsc_dec_any;
+  reg                     fsc_dec_fit;
+  integer                 rec_index;
 
-  wire                 fsc_dec_slot;
-  wire                 fsc_dec_used;
-  wire                 fsc_dec_update;
+  wire                    fsc_dec_slot;
+  wire                    fsc_dec_used;
+  wire                    fsc_dec_update;
 
   always @* begin
     fsc_dec_rec = {FSC_REC_W{1'b0}};
@@ -476,27 +476,27 @@ module vl_fsc #(
   // ---------------------------------------------------------------------------
   // Threshold offset, three stages after the decision
   // ---------------------------------------------------------------------------
-  reg                    fsc_upd_s1;
-  reg                    fsc_upd_s2;
-  reg                    fsc_upd_s3;
-  reg [NUM_CARRIERS-1:0] fsc_upd_live;
-  reg [NUM_CARRIERS-1:0] fsc_upd_over;
-  reg                    fsc_upd_budget;
-  reg                    fsc_upd_margin;
-  reg [ VL_THRESH_W-1:0] fsc_upd_thresh;
-  reg [ VL_THRESH_W-1:0] fsc_upd_thr_step;
-  reg [ VL_THRESH_W-1:0] fsc_upd_thr_max;
-  reg [VL_FSC_STEP_W-1:0] fsc_upd_wstep;
-  reg [   VL_THRESH_W:0] fsc_thr_base_s2;
-  reg [ VL_THRESH_W-1:0] fsc_off_up_s2;
-  reg [   VL_THRESH_W:0] fsc_off_down_s2;
-  reg [ VL_THRESH_W+1:0] fsc_thr_next_s3;
-  reg [ VL_THRESH_W-1:0] fsc_off_up_s3;
-  reg [   VL_THRESH_W:0] fsc_off_down_s3;
-  reg                    fsc_update_todo;
-  reg                    fsc_update_keep;
+  reg                                  fsc_upd_s1;
+  reg                                  fsc_upd_s2;
+  reg                                  fsc_upd_s3;
+  reg  [             NUM_CARRIERS-1:0] fsc_upd_live;
+  reg  [             NUM_CARRIERS-1:0] fsc_upd_over;
+  reg                                  fsc_upd_budget;
+  reg                                  fsc_upd_margin;
+  reg  [              VL_THRESH_W-1:0] fsc_upd_thresh;
+  reg  [              VL_THRESH_W-1:0] fsc_upd_thr_step;
+  reg  [              VL_THRESH_W-1:0] fsc_upd_thr_max;
+  reg  [            VL_FSC_STEP_W-1:0] fsc_upd_wstep;
+  reg  [                VL_THRESH_W:0] fsc_thr_base_s2;
+  reg  [              VL_THRESH_W-1:0] fsc_off_up_s2;
+  reg  [                VL_THRESH_W:0] fsc_off_down_s2;
+  reg  [              VL_THRESH_W+1:0] fsc_thr_next_s3;
+  reg  [              VL_THRESH_W-1:0] fsc_off_up_s3;
+  reg  [                VL_THRESH_W:0] fsc_off_down_s3;
+  reg                                  fsc_update_todo;
+  reg                                  fsc_update_keep;
 
-  wire                   fsc_raise_s3;
+  wire                                 fsc_raise_s3;
 
   // FSC_CFG bits 15:8 hold no field
   /* verilator lint_off UNUSEDSIGNAL */
@@ -714,10 +714,10 @@ module vl_fsc #(
   // Composite pulse
   // ---------------------------------------------------------------------------
   // A commit builds from the shadow carriers, an update from those in force.
-  wire [NUM_CARRIERS*VL_FREQ_W-1:0] fsc_syn_freq;
+  wire [ NUM_CARRIERS*VL_FREQ_W-1:0] fsc_syn_freq;
   wire [NUM_CARRIERS*VL_CLASS_W-1:0] fsc_syn_class;
 
-  assign fsc_syn_freq = fsc_job_commit ? reg_sh_freq : reg_act_freq;
+  assign fsc_syn_freq  = fsc_job_commit ? reg_sh_freq : reg_act_freq;
   assign fsc_syn_class = fsc_job_commit ? reg_sh_class : reg_act_class;
 
   vl_fsc_synth #(

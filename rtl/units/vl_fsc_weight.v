@@ -39,7 +39,6 @@ module vl_fsc_weight #(
   localparam integer WGT_QUOT_W = WGT_FRAC + 1;
   localparam integer WGT_STEP_W = $clog2(WGT_QUOT_W);
   localparam integer WGT_FACTOR_W = VL_FSC_STEP_W + 1;
-  localparam integer WGT_PROD_W = VL_WEIGHT_W + WGT_FACTOR_W;
 
   localparam integer WGT_CARRIERS_M1 = NUM_CARRIERS - 1;
 
@@ -61,18 +60,18 @@ module vl_fsc_weight #(
   // ---------------------------------------------------------------------------
   // Carrier selects
   // ---------------------------------------------------------------------------
-  reg  [                         2:0] wgt_state;
-  reg  [     WGT_CAR_W-1:0] wgt_car;
-  wire                      wgt_last_car;
+  reg  [                            2:0] wgt_state;
+  reg  [                  WGT_CAR_W-1:0] wgt_car;
+  wire                                   wgt_last_car;
   reg  [NUM_CARRIERS*VL_FSC_VALUE_W-1:0] wgt_value;
 
-  wire [   VL_BUDGET_W-1:0] wgt_budget_car  [0:VL_MAX_CARRIERS-1];
-  wire [   VL_WEIGHT_W-1:0] wgt_weight_car  [0:VL_MAX_CARRIERS-1];
-  wire [VL_FSC_VALUE_W-1:0] wgt_value_car   [0:VL_MAX_CARRIERS-1];
-  wire                      wgt_sh_en_car   [0:VL_MAX_CARRIERS-1];
-  wire                      wgt_act_en_car  [0:VL_MAX_CARRIERS-1];
-  wire                      wgt_live_car    [0:VL_MAX_CARRIERS-1];
-  wire                      wgt_over_car    [0:VL_MAX_CARRIERS-1];
+  wire [                VL_BUDGET_W-1:0] wgt_budget_car[0:VL_MAX_CARRIERS-1];
+  wire [                VL_WEIGHT_W-1:0] wgt_weight_car[0:VL_MAX_CARRIERS-1];
+  wire [             VL_FSC_VALUE_W-1:0] wgt_value_car [0:VL_MAX_CARRIERS-1];
+  wire                                   wgt_sh_en_car [0:VL_MAX_CARRIERS-1];
+  wire                                   wgt_act_en_car[0:VL_MAX_CARRIERS-1];
+  wire                                   wgt_live_car  [0:VL_MAX_CARRIERS-1];
+  wire                                   wgt_over_car  [0:VL_MAX_CARRIERS-1];
 
   assign wgt_last_car = (wgt_car == WGT_LAST_CAR);
 
@@ -129,15 +128,15 @@ module vl_fsc_weight #(
   // ---------------------------------------------------------------------------
   // Weight step products
   // ---------------------------------------------------------------------------
-  reg  [    WGT_FACTOR_W-1:0] wgt_factor_down;
-  reg  [    WGT_FACTOR_W-1:0] wgt_factor_up;
-  reg  [    WGT_FACTOR_W-1:0] wgt_factor_s0;
-  reg                         wgt_prod_valid_s1;
-  reg                         wgt_prod_floor_s1;
-  reg  [       WGT_CAR_W-1:0] wgt_prod_car_s1;
-  reg  [      WGT_PROD_W-1:0] wgt_prod_s1;
-  wire                        wgt_prod_small_s1;
-  wire [  VL_FSC_VALUE_W-1:0] wgt_prod_value_s1;
+  reg  [  WGT_FACTOR_W-1:0] wgt_factor_down;
+  reg  [  WGT_FACTOR_W-1:0] wgt_factor_up;
+  reg  [  WGT_FACTOR_W-1:0] wgt_factor_s0;
+  reg                       wgt_prod_valid_s1;
+  reg                       wgt_prod_floor_s1;
+  reg  [     WGT_CAR_W-1:0] wgt_prod_car_s1;
+  reg  [VL_FSC_VALUE_W-1:0] wgt_prod_s1;
+  wire                      wgt_prod_small_s1;
+  wire [VL_FSC_VALUE_W-1:0] wgt_prod_value_s1;
 
   always @* begin
     if (!wgt_act_en_car[wgt_car]) wgt_factor_s0 = {WGT_FACTOR_W{1'b0}};
@@ -146,28 +145,26 @@ module vl_fsc_weight #(
     else wgt_factor_s0 = wgt_factor_up;
   end
 
-  assign wgt_prod_small_s1 = (wgt_prod_s1[WGT_PROD_W-1:VL_FSC_STEP_W] == {WGT_PROD_W - VL_FSC_STEP_W{1'b0}});
-  assign wgt_prod_value_s1 = (wgt_prod_floor_s1 && wgt_prod_small_s1) ? WGT_FLOOR
-                                                                       : {{VL_FSC_VALUE_W - WGT_PROD_W{1'b0}}, wgt_prod_s1};
+  assign wgt_prod_small_s1 = (wgt_prod_s1[VL_FSC_VALUE_W-1:VL_FSC_STEP_W] == {VL_FSC_VALUE_W - VL_FSC_STEP_W{1'b0}});
+  assign wgt_prod_value_s1 = (wgt_prod_floor_s1 && wgt_prod_small_s1) ? WGT_FLOOR : wgt_prod_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wgt_prod_valid_s1 <= 1'b0;
       wgt_prod_floor_s1 <= 1'b0;
       wgt_prod_car_s1   <= {WGT_CAR_W{1'b0}};
-      wgt_prod_s1       <= {WGT_PROD_W{1'b0}};
+      wgt_prod_s1       <= {VL_FSC_VALUE_W{1'b0}};
     end else begin
       wgt_prod_valid_s1 <= (wgt_state == WGT_SCALE);
       wgt_prod_floor_s1 <= wgt_act_en_car[wgt_car] && wgt_live_car[wgt_car] && wgt_over_car[wgt_car];
-      wgt_prod_car_s1   <= wgt_car;
-      wgt_prod_s1       <= wgt_weight_car[wgt_car] * wgt_factor_s0;
+      wgt_prod_car_s1 <= wgt_car;
+      wgt_prod_s1 <= wgt_weight_car[wgt_car] * wgt_factor_s0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wgt_state       <= WGT_IDLE;
@@ -194,7 +191,7 @@ module vl_fsc_weight #(
             wgt_factor_up   <= WGT_UNITY + {1'b0, wgt_step};
             case (wgt_mode)
               WGT_MODE_COMMIT: wgt_state <= WGT_BSUM;
-              WGT_MODE_STEP: wgt_state <= WGT_SCALE;
+              WGT_MODE_STEP:   wgt_state <= WGT_SCALE;
               default: begin
                 wgt_weight <= fsc_weight;
                 wgt_done   <= 1'b1;
@@ -225,11 +222,13 @@ module vl_fsc_weight #(
             if (!wgt_sh_en_car[wgt_car]) begin
               wgt_value[VL_FSC_VALUE_W*wgt_car+:VL_FSC_VALUE_W] <= {VL_FSC_VALUE_W{1'b0}};
             end else if (wgt_act_en_car[wgt_car]) begin
-              wgt_value[VL_FSC_VALUE_W*wgt_car+:VL_FSC_VALUE_W] <=
-                  {{VL_FSC_VALUE_W - VL_WEIGHT_W{1'b0}}, wgt_weight_car[wgt_car]};
+              wgt_value[VL_FSC_VALUE_W*wgt_car+:VL_FSC_VALUE_W] <= {
+                {VL_FSC_VALUE_W - VL_WEIGHT_W{1'b0}}, wgt_weight_car[wgt_car]
+              };
             end else begin
-              wgt_value[VL_FSC_VALUE_W*wgt_car+:VL_FSC_VALUE_W] <=
-                  {{VL_FSC_VALUE_W - VL_WEIGHT_W{1'b0}}, wgt_quotient};
+              wgt_value[VL_FSC_VALUE_W*wgt_car+:VL_FSC_VALUE_W] <= {
+                {VL_FSC_VALUE_W - VL_WEIGHT_W{1'b0}}, wgt_quotient
+              };
             end
             if (wgt_last_car) begin
               wgt_state <= WGT_VSUM;
