@@ -31,6 +31,7 @@ module vl_fsc_chk #(
     input wire        fsc_thr_raised,
     input wire [15:0] fsc_offset,
     input wire [15:0] fsc_offset_new,
+    input wire [15:0] fsc_upd_thresh,
 
     input wire       fsc_ctx_tag,
     input wire [1:0] fsc_ctx_active,
@@ -206,9 +207,8 @@ module vl_fsc_chk #(
   int unsigned chk_since_decision;
   int unsigned chk_weight_sum;
   logic        chk_budget_on;
-  logic [15:0] chk_dec_thresh;
   logic [15:0] chk_dec_max;
-  logic        chk_regs_moved;
+  int unsigned chk_since_change;
   logic        chk_limit_known;
 
   always_comb begin
@@ -220,15 +220,14 @@ module vl_fsc_chk #(
     end
   end
 
-  // The offset bound is known only while THRESH and THR_MAX are those of the
-  // decision that last raised the offset.
+  // The offset bound is known only while THRESH and THR_MAX are those seen
+  // by the decision that last raised the offset, from its frame start F' on.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chk_since_swap     <= VL_DRAIN_CYC;
       chk_since_decision <= 0;
-      chk_dec_thresh     <= '0;
       chk_dec_max        <= '0;
-      chk_regs_moved     <= 1'b0;
+      chk_since_change   <= 0;
       chk_limit_known    <= 1'b1;
     end else begin
       if (seq_frame_start && (seq_commit_apply || fsc_update_swap)) chk_since_swap <= 1;
@@ -237,17 +236,15 @@ module vl_fsc_chk #(
       if (fsc_dec_update) chk_since_decision <= 1;
       else if (chk_since_decision < 2 * VL_FSC_DECIDE) chk_since_decision <= chk_since_decision + 1;
 
-      if (fsc_dec_update) begin
-        chk_dec_thresh <= reg_threshold;
-        chk_dec_max    <= reg_fsc_thr[31:16];
-        chk_regs_moved <= 1'b0;
-      end else if (reg_threshold != chk_dec_thresh || reg_fsc_thr[31:16] != chk_dec_max) begin
-        chk_regs_moved <= 1'b1;
-      end
+      if (fsc_dec_update) chk_dec_max <= reg_fsc_thr[31:16];
 
-      if (reg_threshold != $past(reg_threshold) || reg_fsc_thr[31:16] != $past(reg_fsc_thr[31:16]))
-        chk_limit_known <= 1'b0;
-      else if (fsc_thr_raised && !chk_regs_moved) chk_limit_known <= 1'b1;
+      if (reg_threshold != $past(reg_threshold) || reg_fsc_thr[31:16] != $past(reg_fsc_thr[31:16])) begin
+        chk_since_change <= 0;
+        chk_limit_known  <= 1'b0;
+      end else begin
+        if (chk_since_change < 4 * VL_FSC_DECIDE) chk_since_change <= chk_since_change + 1;
+        if (fsc_thr_raised && chk_since_change > VL_FSC_DECIDE + 4) chk_limit_known <= 1'b1;
+      end
     end
   end
 
@@ -309,7 +306,8 @@ module vl_fsc_chk #(
 
   a_raise_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fsc_thr_raised |=> (32'(chk_dec_thresh) + 32'(fsc_offset_new) <= 32'(chk_dec_max)))
+      fsc_thr_raised |->
+      (32'(fsc_upd_thresh) + 32'(fsc_offset_new) - 32'(fsc_offset) <= 32'(chk_dec_max)))
   else $error("threshold raised beyond THR_MAX");
 
   a_offset_bound :

@@ -229,6 +229,7 @@ module vl_fsc #(
 
   wire [FSC_NUM_REC-1:0] fsc_rec_decide;
   wire [FSC_NUM_REC-1:0] fsc_rec_fit;
+  wire [VL_THRESH_W-1:0] fsc_rec_thresh    [0:FSC_NUM_REC-1];
 
   // A frame is spoiled by commit or update activity in any cycle from the one
   // after its frame-start cycle through its decision cycle. A commit or update
@@ -276,6 +277,7 @@ module vl_fsc #(
       wire fsc_rec_next = fsc_frame_started && (fsc_frame_prev == FSC_REC_ID) && fsc_rec_ended;
 
       assign fsc_rec_decide[rec] = fsc_rec_busy && fsc_rec_ended && (fsc_rec_age == FSC_AGE_DECIDE);
+      assign fsc_rec_thresh[rec] = fsc_rec_cfg[VL_THRESH_W-1:0];
       assign fsc_rec_fit[rec] = fsc_rec_clean && !fsc_disturb && fsc_rec_active && fsc_rec_same;
 
       always @(posedge clk or negedge rst_n) begin
@@ -432,24 +434,27 @@ module vl_fsc #(
   // ---------------------------------------------------------------------------
   // Decision
   // ---------------------------------------------------------------------------
-  reg     [FSC_REC_W-1:0] fsc_dec_rec;
-  reg                     fsc_dec_any;
-  reg                     fsc_dec_fit;
-  integer                 rec_index;
+  reg     [VL_THRESH_W-1:0] fsc_dec_thresh;
+  reg     [  FSC_REC_W-1:0] fsc_dec_rec;
+  reg                       fsc_dec_any;
+  reg                       fsc_dec_fit;
+  integer                   rec_index;
 
-  wire                    fsc_dec_slot;
-  wire                    fsc_dec_used;
-  wire                    fsc_dec_update;
+  wire                      fsc_dec_slot;
+  wire                      fsc_dec_used;
+  wire                      fsc_dec_update;
 
   always @* begin
     fsc_dec_rec = {FSC_REC_W{1'b0}};
     fsc_dec_any = 1'b0;
     fsc_dec_fit = 1'b0;
+    fsc_dec_thresh = {VL_THRESH_W{1'b0}};
     for (rec_index = 0; rec_index < FSC_NUM_REC; rec_index = rec_index + 1) begin
       if (fsc_rec_decide[rec_index]) begin
         fsc_dec_rec = rec_index[FSC_REC_W-1:0];
         fsc_dec_any = 1'b1;
         fsc_dec_fit = fsc_rec_fit[rec_index];
+        fsc_dec_thresh = fsc_rec_thresh[rec_index];
       end
     end
   end
@@ -474,42 +479,39 @@ module vl_fsc #(
   end
 
   // ---------------------------------------------------------------------------
-  // Threshold offset, three stages after the decision
+  // Threshold offset, two stages after the decision
   // ---------------------------------------------------------------------------
-  reg                                  fsc_upd_s1;
-  reg                                  fsc_upd_s2;
-  reg                                  fsc_upd_s3;
   reg  [             NUM_CARRIERS-1:0] fsc_upd_live;
   reg  [             NUM_CARRIERS-1:0] fsc_upd_over;
+  reg                                  fsc_upd_s1;
+  reg                                  fsc_upd_s2;
   reg                                  fsc_upd_budget;
   reg                                  fsc_upd_margin;
   reg  [              VL_THRESH_W-1:0] fsc_upd_thresh;
   reg  [              VL_THRESH_W-1:0] fsc_upd_thr_step;
   reg  [              VL_THRESH_W-1:0] fsc_upd_thr_max;
   reg  [            VL_FSC_STEP_W-1:0] fsc_upd_wstep;
-  reg  [                VL_THRESH_W:0] fsc_thr_base_s2;
+  reg  [                VL_THRESH_W:0] fsc_thr_next_s2;
   reg  [              VL_THRESH_W-1:0] fsc_off_up_s2;
   reg  [                VL_THRESH_W:0] fsc_off_down_s2;
-  reg  [              VL_THRESH_W+1:0] fsc_thr_next_s3;
-  reg  [              VL_THRESH_W-1:0] fsc_off_up_s3;
-  reg  [                VL_THRESH_W:0] fsc_off_down_s3;
   reg                                  fsc_update_todo;
   reg                                  fsc_update_keep;
 
-  wire                                 fsc_raise_s3;
+  wire                                 fsc_raise_s2;
 
   // FSC_CFG bits 15:8 hold no field
   /* verilator lint_off UNUSEDSIGNAL */
   wire [VL_FSC_STEP_W+7:VL_FSC_STEP_W] fsc_cfg_spare = reg_fsc_cfg[15:8];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign fsc_raise_s3 = fsc_upd_budget && (fsc_thr_next_s3 <= {2'b00, fsc_upd_thr_max});
+  // The raise test takes THRESH + O from the frame's own context, which is
+  // also the context loaded at F', and THR_STEP and THR_MAX at the decision.
+  assign fsc_raise_s2 = fsc_upd_budget && (fsc_thr_next_s2 <= {1'b0, fsc_upd_thr_max});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsc_upd_s1       <= 1'b0;
       fsc_upd_s2       <= 1'b0;
-      fsc_upd_s3       <= 1'b0;
       fsc_upd_live     <= {NUM_CARRIERS{1'b0}};
       fsc_upd_over     <= {NUM_CARRIERS{1'b0}};
       fsc_upd_budget   <= 1'b0;
@@ -518,12 +520,9 @@ module vl_fsc #(
       fsc_upd_thr_step <= {VL_THRESH_W{1'b0}};
       fsc_upd_thr_max  <= {VL_THRESH_W{1'b0}};
       fsc_upd_wstep    <= {VL_FSC_STEP_W{1'b0}};
-      fsc_thr_base_s2  <= {VL_THRESH_W + 1{1'b0}};
+      fsc_thr_next_s2  <= {VL_THRESH_W + 1{1'b0}};
       fsc_off_up_s2    <= {VL_THRESH_W{1'b0}};
       fsc_off_down_s2  <= {VL_THRESH_W + 1{1'b0}};
-      fsc_thr_next_s3  <= {VL_THRESH_W + 2{1'b0}};
-      fsc_off_up_s3    <= {VL_THRESH_W{1'b0}};
-      fsc_off_down_s3  <= {VL_THRESH_W + 1{1'b0}};
       fsc_offset_new   <= {VL_THRESH_W{1'b0}};
       fsc_thr_raised   <= 1'b0;
       fsc_update_todo  <= 1'b0;
@@ -533,41 +532,35 @@ module vl_fsc #(
     end else begin
       fsc_thr_raised <= 1'b0;
 
-      // stage 1: registers at the decision edge
+      // stage 1: flags and settings at the decision edge
       fsc_upd_s1 <= fsc_dec_update;
       if (fsc_dec_update) begin
         fsc_upd_live     <= fsc_res_live[fsc_dec_slot];
         fsc_upd_over     <= fsc_res_over[fsc_dec_slot];
         fsc_upd_budget   <= fsc_res_budget[fsc_dec_slot];
         fsc_upd_margin   <= fsc_res_margin[fsc_dec_slot];
-        fsc_upd_thresh   <= reg_threshold;
+        fsc_upd_thresh   <= fsc_dec_thresh;
         fsc_upd_thr_step <= reg_fsc_thr[15:0];
         fsc_upd_thr_max  <= reg_fsc_thr[31:16];
         fsc_upd_wstep    <= reg_fsc_cfg[VL_FSC_STEP_W-1:0];
       end
 
-      // stage 2: threshold with offset, offset moved both ways
+      // stage 2: raised threshold, offset moved both ways
       fsc_upd_s2      <= fsc_upd_s1;
-      fsc_thr_base_s2 <= {1'b0, fsc_upd_thresh} + {1'b0, fsc_offset};
+      fsc_thr_next_s2 <= {1'b0, fsc_upd_thresh} + {1'b0, fsc_upd_thr_step};
       fsc_off_up_s2   <= fsc_offset + fsc_upd_thr_step;
       fsc_off_down_s2 <= {1'b0, fsc_offset} - {1'b0, fsc_upd_thr_step};
 
-      // stage 3: raised threshold
-      fsc_upd_s3      <= fsc_upd_s2;
-      fsc_thr_next_s3 <= {1'b0, fsc_thr_base_s2} + {2'b00, fsc_upd_thr_step};
-      fsc_off_up_s3   <= fsc_off_up_s2;
-      fsc_off_down_s3 <= fsc_off_down_s2;
-
       // raise or step
-      if (fsc_upd_s3) begin
+      if (fsc_upd_s2) begin
         fsc_update_todo <= 1'b1;
-        fsc_update_keep <= fsc_raise_s3;
-        fsc_thr_raised  <= fsc_raise_s3;
-        if (fsc_raise_s3) begin
-          fsc_offset_new <= fsc_off_up_s3;
+        fsc_update_keep <= fsc_raise_s2;
+        fsc_thr_raised  <= fsc_raise_s2;
+        if (fsc_raise_s2) begin
+          fsc_offset_new <= fsc_off_up_s2;
         end else if (fsc_upd_margin && (fsc_offset != {VL_THRESH_W{1'b0}})) begin
-          fsc_offset_new <= fsc_off_down_s3[VL_THRESH_W] ? {VL_THRESH_W{1'b0}}
-                                                         : fsc_off_down_s3[VL_THRESH_W-1:0];
+          fsc_offset_new <= fsc_off_down_s2[VL_THRESH_W] ? {VL_THRESH_W{1'b0}}
+                                                         : fsc_off_down_s2[VL_THRESH_W-1:0];
         end else begin
           fsc_offset_new <= fsc_offset;
         end
@@ -591,7 +584,6 @@ module vl_fsc #(
       if (reg_cmd_commit) begin
         fsc_upd_s1      <= 1'b0;
         fsc_upd_s2      <= 1'b0;
-        fsc_upd_s3      <= 1'b0;
         fsc_update_todo <= 1'b0;
         fsc_update_pend <= 1'b0;
         fsc_thr_raised  <= 1'b0;
