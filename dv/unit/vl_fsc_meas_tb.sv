@@ -90,6 +90,10 @@ module vl_fsc_meas_tb;
   int tb_rs_re[TB_SLOTS];
   int tb_rs_im[TB_SLOTS];
 
+  // Stimulus coverage: saturated removed samples and saturated filter outputs
+  int tb_rs_saturated = 0;
+  int tb_out_saturated = 0;
+
   function automatic int tb_round(real value);
     if (value >= 0.0) return int'($floor(value + 0.5));
     return -int'($floor(-value + 0.5));
@@ -159,7 +163,11 @@ module vl_fsc_meas_tb;
 
         o_re = tb_sat16(tb_signed38(c3_re) >>> shift);
         o_im = tb_sat16(tb_signed38(c3_im) >>> shift);
-        if (j >= VL_FSC_SETTLE) acc += longint'(o_re) * o_re + longint'(o_im) * o_im;
+        if (j >= VL_FSC_SETTLE) begin
+          acc += longint'(o_re) * o_re + longint'(o_im) * o_im;
+          if (o_re != (tb_signed38(c3_re) >>> shift) || o_im != (tb_signed38(c3_im) >>> shift))
+            tb_out_saturated++;
+        end
       end
     end
     return acc;
@@ -188,7 +196,6 @@ module vl_fsc_meas_tb;
   int        field_errors = 0;
   int        timing_errors = 0;
   int        reset_errors = 0;
-  int        saturated_outputs = 0;
   int        nonzero_sums = 0;
 
   function automatic void tb_check_frame(tb_frame_t fr, int done_cycle);
@@ -350,6 +357,7 @@ module vl_fsc_meas_tb;
     tb_x_im[s]  = x_im;
     tb_rs_re[s] = tb_sat16(x_re - u_re);
     tb_rs_im[s] = tb_sat16(x_im - u_im);
+    if (tb_rs_re[s] != x_re - u_re || tb_rs_im[s] != x_im - u_im) tb_rs_saturated++;
     y_i         = 16'(u_re);
     y_q         = 16'(u_im);
     r_i         = 18'(x_re - u_re);
@@ -468,16 +476,20 @@ module vl_fsc_meas_tb;
     tb_run(TB_RUN2_END, 10, change_at, change_to);
     repeat (TB_DONE_LIMIT) @(posedge clk);
 
-    tb_result("fsc_meas_sums", sum_errors == 0 && frames_checked >= TB_MIN_FRAMES && nonzero_sums > 0,
-              $sformatf("%0d sum errors in %0d frames, %0d nonzero sums", sum_errors,
-                        frames_checked, nonzero_sums));
+    tb_result("fsc_meas_sums",
+              sum_errors == 0 && frames_checked >= TB_MIN_FRAMES && nonzero_sums > 0 &&
+                  tb_rs_saturated > 0 && tb_out_saturated > 0,
+              $sformatf("%0d sum errors in %0d frames, %0d nonzero sums, %0d %0d saturated",
+                        sum_errors, frames_checked, nonzero_sums, tb_rs_saturated,
+                        tb_out_saturated));
     tb_result("fsc_meas_fields", field_errors == 0 && frames_checked >= TB_MIN_FRAMES,
               $sformatf("%0d field errors", field_errors));
     tb_result("fsc_meas_timing", timing_errors == 0 && tb_pending.size() == 0,
               $sformatf("%0d timing errors, %0d frames unreported", timing_errors,
                         tb_pending.size()));
     tb_result("fsc_meas_reset", reset_errors == 0, $sformatf("%0d reset errors", reset_errors));
-    $display("%0d frames checked", frames_checked);
+    $display("%0d frames checked, %0d nonzero sums, %0d removed and %0d output samples saturated",
+             frames_checked, nonzero_sums, tb_rs_saturated, tb_out_saturated);
     $finish;
   end
 
