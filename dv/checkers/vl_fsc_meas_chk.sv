@@ -26,6 +26,8 @@ module vl_fsc_meas_chk #(
   `include "vl_defs.vh"
 
   localparam integer CHK_FRAME_MIN = 1 << VL_FRAME_MIN;
+  localparam integer CHK_RESULT_W = NUM_CARRIERS * (2 * VL_FSC_ACC_W + 3) + 5;
+  localparam integer CHK_CONTROL_W = NUM_CARRIERS * 3 + 8;
 
   // ---------------------------------------------------------------------------
   // Inputs
@@ -38,9 +40,10 @@ module vl_fsc_meas_chk #(
     return (x >= -32768) && (x <= 32767);
   endfunction
 
+  wire chk_x_ok = chk_fits(cpg_y_i, cpg_r_i) && chk_fits(cpg_y_q, cpg_r_q);
+
   a_x_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (meas_slot0 || meas_started) |-> chk_fits(cpg_y_i, cpg_r_i) && chk_fits(cpg_y_q, cpg_r_q))
+  assert property (@(posedge clk) disable iff (!rst_n) (meas_slot0 || meas_started) |-> chk_x_ok)
   else $error("pass-2 output plus removed signal exceeds 16 bits");
 
   a_frame_length :
@@ -56,15 +59,19 @@ module vl_fsc_meas_chk #(
       meas_done |=> !meas_done [* CHK_FRAME_MIN - 1])
   else $error("meas_done less than 1,024 cycles after the previous one");
 
+  wire [CHK_RESULT_W-1:0] chk_results = {
+    meas_acc_x, meas_acc_r, meas_enable, meas_class, meas_log2
+  };
+  wire [CHK_CONTROL_W-1:0] chk_control = {
+    meas_done, meas_enable, meas_class, meas_log2, meas_slot0, meas_started
+  };
+
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !meas_done |-> $stable(meas_acc_x) && $stable(meas_acc_r) && $stable(meas_enable) &&
-          $stable(meas_class) && $stable(meas_log2))
+  assert property (@(posedge clk) disable iff (!rst_n) !meas_done |-> $stable(chk_results))
   else $error("frame results changed without meas_done");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({meas_done, meas_enable, meas_class, meas_log2, meas_slot0, meas_started}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(chk_control))
   else $error("measurement control unknown");
 
   genvar car;

@@ -186,7 +186,7 @@ module vl_fsc_meas_tb;
   } tb_frame_t;
 
   tb_frame_t tb_open;
-  tb_frame_t tb_pending[$];
+  tb_frame_t tb_pending         [$];
 
   int        cyc;
   bit        running;
@@ -248,8 +248,7 @@ module vl_fsc_meas_tb;
       end
       if (tb_pending.size() != 0 && cyc > tb_pending[0].stop + TB_DONE_LIMIT) begin
         timing_errors++;
-        $error("frame %0d..%0d reported no meas_done", tb_pending[0].start,
-               tb_pending[0].stop - 1);
+        $error("frame %0d..%0d reported no meas_done", tb_pending[0].start, tb_pending[0].stop - 1);
         void'(tb_pending.pop_front());
       end
     end
@@ -258,11 +257,11 @@ module vl_fsc_meas_tb;
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
-  int    tb_mode;
-  int    tb_mode_left;
-  int    tb_tone_car;
-  int    tb_amp;
-  bit    tb_cfg_change;
+  int tb_mode;
+  int tb_mode_left;
+  int tb_tone_car;
+  int tb_amp;
+  bit tb_cfg_change;
 
   function automatic int tb_rand16();
     return int'($signed(16'($urandom())));
@@ -358,10 +357,10 @@ module vl_fsc_meas_tb;
     tb_rs_re[s] = tb_sat16(x_re - u_re);
     tb_rs_im[s] = tb_sat16(x_im - u_im);
     if (tb_rs_re[s] != x_re - u_re || tb_rs_im[s] != x_im - u_im) tb_rs_saturated++;
-    y_i         = 16'(u_re);
-    y_q         = 16'(u_im);
-    r_i         = 18'(x_re - u_re);
-    r_q         = 18'(x_im - u_im);
+    y_i = 16'(u_re);
+    y_q = 16'(u_im);
+    r_i = 18'(x_re - u_re);
+    r_q = 18'(x_im - u_im);
   endtask
 
   // Drives the inputs of cycle k. A frame start in cycle k - 1 applies the
@@ -466,8 +465,8 @@ module vl_fsc_meas_tb;
 
     // The frame cut by the reset must never report.
     reset_pending = tb_pending.size();
-    tb_result("fsc_meas_before_reset", frames_checked >= 10 && reset_pending == 0,
-              $sformatf("%0d frames checked, %0d pending", frames_checked, reset_pending));
+    tb_result("fsc_meas_before_reset", frames_checked >= 10 && reset_pending == 0, $sformatf(
+              "%0d frames checked, %0d pending", frames_checked, reset_pending));
 
     // Run 2: from reset in mid-frame with new settings
     tb_reset(10, 1'b0);
@@ -479,14 +478,18 @@ module vl_fsc_meas_tb;
     tb_result("fsc_meas_sums",
               sum_errors == 0 && frames_checked >= TB_MIN_FRAMES && nonzero_sums > 0 &&
                   tb_rs_saturated > 0 && tb_out_saturated > 0,
-              $sformatf("%0d sum errors in %0d frames, %0d nonzero sums, %0d %0d saturated",
-                        sum_errors, frames_checked, nonzero_sums, tb_rs_saturated,
-                        tb_out_saturated));
-    tb_result("fsc_meas_fields", field_errors == 0 && frames_checked >= TB_MIN_FRAMES,
-              $sformatf("%0d field errors", field_errors));
-    tb_result("fsc_meas_timing", timing_errors == 0 && tb_pending.size() == 0,
-              $sformatf("%0d timing errors, %0d frames unreported", timing_errors,
-                        tb_pending.size()));
+              $sformatf(
+              "%0d sum errors in %0d frames, %0d nonzero sums, %0d %0d saturated",
+              sum_errors,
+              frames_checked,
+              nonzero_sums,
+              tb_rs_saturated,
+              tb_out_saturated
+              ));
+    tb_result("fsc_meas_fields", field_errors == 0 && frames_checked >= TB_MIN_FRAMES, $sformatf(
+              "%0d field errors", field_errors));
+    tb_result("fsc_meas_timing", timing_errors == 0 && tb_pending.size() == 0, $sformatf(
+              "%0d timing errors, %0d frames unreported", timing_errors, tb_pending.size()));
     tb_result("fsc_meas_reset", reset_errors == 0, $sformatf("%0d reset errors", reset_errors));
     $display("%0d frames checked, %0d nonzero sums, %0d removed and %0d output samples saturated",
              frames_checked, nonzero_sums, tb_rs_saturated, tb_out_saturated);

@@ -56,8 +56,8 @@ module vl_fsc_meas #(
   localparam [MEAS_LEAD_W-1:0] MEAS_LEAD_LOAD = MEAS_LEAD[MEAS_LEAD_W-1:0];
   localparam [MEAS_LEAD_W-1:0] MEAS_LEAD_LAST = {{(MEAS_LEAD_W - 1) {1'b0}}, 1'b1};
 
-  // The last sum of a frame is formed 24 cycles after the next frame's first
-  // slot enters stage 0, and the sums are copied out 33 cycles after it.
+  // The last product of a frame reaches its sum 22 cycles after the next
+  // frame's first slot enters stage 0. The sums are copied out 10 cycles later.
   localparam integer MEAS_DRAIN = 32;
   localparam integer MEAS_DRAIN_W = $clog2(MEAS_DRAIN + 1);
   localparam [MEAS_DRAIN_W-1:0] MEAS_DRAIN_LOAD = MEAS_DRAIN[MEAS_DRAIN_W-1:0];
@@ -114,24 +114,24 @@ module vl_fsc_meas #(
   // ---------------------------------------------------------------------------
   // Stage 0: slot index and frame settings
   // ---------------------------------------------------------------------------
-  reg                                   meas_first_s0;
-  reg                                   meas_started;
-  reg  [                  MEAS_J_W-1:0] meas_j_s0;
+  reg                        meas_first_s0;
+  reg                        meas_started;
+  reg  [       MEAS_J_W-1:0] meas_j_s0;
 
-  reg  [          NUM_CARRIERS*32-1:0] meas_freq;
-  reg  [           NUM_CARRIERS*2-1:0] meas_class_cur;
-  reg  [             NUM_CARRIERS-1:0] meas_enable_cur;
-  reg  [               MEAS_LOG2_W-1:0] meas_log2_cur;
-  reg  [           NUM_CARRIERS*2-1:0] meas_class_prev;
-  reg  [             NUM_CARRIERS-1:0] meas_enable_prev;
-  reg  [               MEAS_LOG2_W-1:0] meas_log2_prev;
+  reg  [NUM_CARRIERS*32-1:0] meas_freq;
+  reg  [ NUM_CARRIERS*2-1:0] meas_class_cur;
+  reg  [   NUM_CARRIERS-1:0] meas_enable_cur;
+  reg  [    MEAS_LOG2_W-1:0] meas_log2_cur;
+  reg  [ NUM_CARRIERS*2-1:0] meas_class_prev;
+  reg  [   NUM_CARRIERS-1:0] meas_enable_prev;
+  reg  [    MEAS_LOG2_W-1:0] meas_log2_prev;
 
-  reg  [               VL_SAMPLE_W-1:0] meas_y_i_s0;
-  reg  [               VL_SAMPLE_W-1:0] meas_y_q_s0;
-  reg  [              VL_REMOVED_W-1:0] meas_r_i_s0;
-  reg  [              VL_REMOVED_W-1:0] meas_r_q_s0;
+  reg  [    VL_SAMPLE_W-1:0] meas_y_i_s0;
+  reg  [    VL_SAMPLE_W-1:0] meas_y_q_s0;
+  reg  [   VL_REMOVED_W-1:0] meas_r_i_s0;
+  reg  [   VL_REMOVED_W-1:0] meas_r_q_s0;
 
-  wire                                  meas_settled_s0;
+  wire                       meas_settled_s0;
 
   assign meas_settled_s0 = (meas_j_s0 >= MEAS_SETTLE);
 
@@ -261,7 +261,7 @@ module vl_fsc_meas #(
   wire [NUM_CARRIERS*VL_FSC_ACC_W-1:0] meas_sum_x;
   wire [NUM_CARRIERS*VL_FSC_ACC_W-1:0] meas_sum_r;
 
-  reg                     meas_clear;
+  reg                                  meas_clear;
 
   genvar car;
   genvar ch;
@@ -331,23 +331,23 @@ module vl_fsc_meas #(
       // Each carrier takes its own copy of the sample and of the table words,
       // so no register drives more than two multipliers. The copies are kept
       // apart in synthesis, which would otherwise join the equal registers.
-      (* keep *) reg signed [VL_SAMPLE_W-1:0] meas_x_i_s3;
-      (* keep *) reg signed [VL_SAMPLE_W-1:0] meas_x_q_s3;
-      (* keep *) reg signed [VL_SAMPLE_W-1:0] meas_rs_i_s3;
-      (* keep *) reg signed [VL_SAMPLE_W-1:0] meas_rs_q_s3;
-      (* keep *) reg signed [VL_SINCOS_W-1:0] meas_cos_x_s3;
-      (* keep *) reg signed [VL_SINCOS_W-1:0] meas_sin_x_s3;
-      (* keep *) reg signed [VL_SINCOS_W-1:0] meas_cos_r_s3;
-      (* keep *) reg signed [VL_SINCOS_W-1:0] meas_sin_r_s3;
+      (* keep *)reg signed [VL_SAMPLE_W-1:0] meas_x_i_s3;
+      (* keep *)reg signed [VL_SAMPLE_W-1:0] meas_x_q_s3;
+      (* keep *)reg signed [VL_SAMPLE_W-1:0] meas_rs_i_s3;
+      (* keep *)reg signed [VL_SAMPLE_W-1:0] meas_rs_q_s3;
+      (* keep *)reg signed [VL_SINCOS_W-1:0] meas_cos_x_s3;
+      (* keep *)reg signed [VL_SINCOS_W-1:0] meas_sin_x_s3;
+      (* keep *)reg signed [VL_SINCOS_W-1:0] meas_cos_r_s3;
+      (* keep *)reg signed [VL_SINCOS_W-1:0] meas_sin_r_s3;
 
-      reg signed  [MEAS_PROD_W-1:0] meas_xc_i_s4;
-      reg signed  [MEAS_PROD_W-1:0] meas_xs_q_s4;
-      reg signed  [MEAS_PROD_W-1:0] meas_xc_q_s4;
-      reg signed  [MEAS_PROD_W-1:0] meas_xs_i_s4;
-      reg signed  [MEAS_PROD_W-1:0] meas_rc_i_s4;
-      reg signed  [MEAS_PROD_W-1:0] meas_rs_q_s4;
-      reg signed  [MEAS_PROD_W-1:0] meas_rc_q_s4;
-      reg signed  [MEAS_PROD_W-1:0] meas_rs_i_s4;
+      reg signed [MEAS_PROD_W-1:0] meas_xc_i_s4;
+      reg signed [MEAS_PROD_W-1:0] meas_xs_q_s4;
+      reg signed [MEAS_PROD_W-1:0] meas_xc_q_s4;
+      reg signed [MEAS_PROD_W-1:0] meas_xs_i_s4;
+      reg signed [MEAS_PROD_W-1:0] meas_rc_i_s4;
+      reg signed [MEAS_PROD_W-1:0] meas_rs_q_s4;
+      reg signed [MEAS_PROD_W-1:0] meas_rc_q_s4;
+      reg signed [MEAS_PROD_W-1:0] meas_rs_i_s4;
 
       always @(posedge clk) begin
         meas_x_i_s3   <= meas_x_i_s2;
@@ -406,7 +406,7 @@ module vl_fsc_meas #(
           if (meas_first_pipe[8]) begin
             meas_fresh <= 1'b1;
           end else if (meas_dec_pipe[7]) begin
-            meas_fresh    <= 1'b0;
+            meas_fresh <= 1'b0;
             meas_ev_first <= meas_fresh;
             meas_ev_class <= meas_old_s8 ? meas_car_class_prev : meas_car_class;
             meas_ev_count <= meas_settled_pipe[7] &&
@@ -520,8 +520,8 @@ module vl_fsc_meas #(
         assign meas_hist_hi = meas_step[1] ? meas_hist1_hi :
                               meas_step[3] ? meas_hist2_hi : meas_hist3_hi;
 
-        assign meas_sub_lo  = meas_ev_first ? {MEAS_HALF_W{1'b0}} : meas_hist_lo;
-        assign meas_sub_hi  = meas_ev_first ? {MEAS_HALF_W{1'b0}} : meas_hist_hi;
+        assign meas_sub_lo = meas_ev_first ? {MEAS_HALF_W{1'b0}} : meas_hist_lo;
+        assign meas_sub_hi = meas_ev_first ? {MEAS_HALF_W{1'b0}} : meas_hist_hi;
         assign meas_comb_lo = {1'b0, meas_work_lo} - {1'b0, meas_sub_lo};
         assign meas_comb_hi = meas_work_hi - meas_sub_hi -
                               {{(MEAS_HALF_W - 1) {1'b0}}, meas_borrow};
@@ -566,31 +566,31 @@ module vl_fsc_meas #(
       // -----------------------------------------------------------------------
       // Power and frame sums
       // -----------------------------------------------------------------------
-      reg signed [ VL_SAMPLE_W-1:0] meas_sq_in;
-      reg signed [ VL_SAMPLE_W-1:0] meas_sq_in_s;
-      reg        [   MEAS_SQ_W-1:0] meas_sq;
-      reg                           meas_sq_x;
-      reg                           meas_sq_r;
-      reg        [MEAS_ACC_HALF-1:0] meas_acc_x_lo;
-      reg        [MEAS_ACC_HALF-1:0] meas_acc_x_hi;
-      reg        [MEAS_ACC_HALF-1:0] meas_acc_r_lo;
-      reg        [MEAS_ACC_HALF-1:0] meas_acc_r_hi;
-      reg                           meas_acc_x_carry;
-      reg                           meas_acc_r_carry;
-      reg        [ MEAS_SQ_HIGH-1:0] meas_acc_x_top;
-      reg        [ MEAS_SQ_HIGH-1:0] meas_acc_r_top;
+      reg signed  [  VL_SAMPLE_W-1:0] meas_sq_in;
+      reg signed  [  VL_SAMPLE_W-1:0] meas_sq_in_s;
+      reg         [    MEAS_SQ_W-1:0] meas_sq;
+      reg                             meas_sq_x;
+      reg                             meas_sq_r;
+      reg         [MEAS_ACC_HALF-1:0] meas_acc_x_lo;
+      reg         [MEAS_ACC_HALF-1:0] meas_acc_x_hi;
+      reg         [MEAS_ACC_HALF-1:0] meas_acc_r_lo;
+      reg         [MEAS_ACC_HALF-1:0] meas_acc_r_hi;
+      reg                             meas_acc_x_carry;
+      reg                             meas_acc_r_carry;
+      reg         [ MEAS_SQ_HIGH-1:0] meas_acc_x_top;
+      reg         [ MEAS_SQ_HIGH-1:0] meas_acc_r_top;
 
-      wire signed [ MEAS_SQ_W-1:0] meas_square;
-      wire       [MEAS_ACC_HALF:0] meas_acc_x_sum;
-      wire       [MEAS_ACC_HALF:0] meas_acc_r_sum;
-      wire       [MEAS_ACC_HALF-1:0] meas_sq_lo;
+      wire signed [    MEAS_SQ_W-1:0] meas_square;
+      wire        [  MEAS_ACC_HALF:0] meas_acc_x_sum;
+      wire        [  MEAS_ACC_HALF:0] meas_acc_r_sum;
+      wire        [MEAS_ACC_HALF-1:0] meas_sq_lo;
 
       always @* begin
         case (1'b1)
           meas_step[MEAS_STEP_SQUARE+1]: meas_sq_in = $signed(meas_out[VL_SAMPLE_W*1+:VL_SAMPLE_W]);
           meas_step[MEAS_STEP_SQUARE+2]: meas_sq_in = $signed(meas_out[VL_SAMPLE_W*2+:VL_SAMPLE_W]);
           meas_step[MEAS_STEP_SQUARE+3]: meas_sq_in = $signed(meas_out[VL_SAMPLE_W*3+:VL_SAMPLE_W]);
-          default:                       meas_sq_in = $signed(meas_out[VL_SAMPLE_W*0+:VL_SAMPLE_W]);
+          default: meas_sq_in = $signed(meas_out[VL_SAMPLE_W*0+:VL_SAMPLE_W]);
         endcase
       end
 
@@ -656,8 +656,11 @@ module vl_fsc_meas #(
   // ---------------------------------------------------------------------------
   // Frame end
   // ---------------------------------------------------------------------------
-  reg                    meas_drain_on;
-  reg [MEAS_DRAIN_W-1:0] meas_drain_cnt;
+  reg                     meas_drain_on;
+  reg  [MEAS_DRAIN_W-1:0] meas_drain_cnt;
+  wire                    meas_copy;
+
+  assign meas_copy = meas_drain_on && (meas_drain_cnt == MEAS_DRAIN_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -665,7 +668,7 @@ module vl_fsc_meas #(
       meas_drain_cnt <= {MEAS_DRAIN_W{1'b0}};
       meas_clear     <= 1'b0;
     end else begin
-      meas_clear <= meas_drain_on && (meas_drain_cnt == MEAS_DRAIN_LAST);
+      meas_clear <= meas_copy;
 
       if (meas_slot0 && meas_started) begin
         meas_drain_on  <= 1'b1;
@@ -689,8 +692,8 @@ module vl_fsc_meas #(
       meas_class  <= {(NUM_CARRIERS * MEAS_CLS_W) {1'b0}};
       meas_log2   <= {MEAS_LOG2_W{1'b0}};
     end else begin
-      meas_done <= meas_drain_on && (meas_drain_cnt == MEAS_DRAIN_LAST);
-      if (meas_drain_on && (meas_drain_cnt == MEAS_DRAIN_LAST)) begin
+      meas_done <= meas_copy;
+      if (meas_copy) begin
         meas_acc_x  <= meas_sum_x;
         meas_acc_r  <= meas_sum_r;
         meas_enable <= meas_enable_prev;
