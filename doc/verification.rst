@@ -506,6 +506,49 @@ Case                Stimulus and checks
                     exactly ``K*M`` writes, each index once, none to the committed bank.
 ==================  ==============================================================================
 
+4.3 Unit testbench of the fair-share control unit
+--------------------------------------------------
+
+The binary32 evaluation of the interface specification, section 5.5, has a
+testbench of its own (``dv/unit/vl_fsc_ctl_tb.sv``, run by ``make
+test-unit``), because its flags and ``SHARE`` values depend on rounding at
+edges that frame sums from the top level reach only by chance. A NumPy
+script (``dv/unit/vl_fsc_ctl_vectors.py``) evaluates each case in binary32
+from the specification and writes the sums, budgets, floor and expected
+results into ``build/unit``. The expected ``SHARE`` fields are the exact
+truncated values of the binary32 operands.
+
+Builds with 8, 3 and 1 carriers run side by side from the same inputs. Every
+flag must match exactly, and each ``SHARE`` field must lie within 2 LSB of its
+expected value and be zero for a carrier that is not live. ``ctl_done`` must
+pulse once, at most 1,024 cycles after ``meas_done``. The vector groups are
+listed below. Each group reports one test per build, named after the group
+and the number of carriers.
+
+================  ===============================================================================
+Group             Stimulus
+================  ===============================================================================
+``random``        Sums spread evenly over 14 decades, noise 10^-6 to 3 times the signal, random
+                  enables, classes, budgets, floors and frame lengths.
+``silent``        One carrier below the floor.
+``floor_edges``   One carrier exactly at the floor, which is live, or at the nearest sum below.
+``all_silent``    Every enabled carrier silent, so no carrier is live.
+``zero_sums``     Zero noise, zero signal or both, with a zero floor.
+``classes``       Every class on every carrier position.
+``budget_edges``  ``N_c == Q_c`` exactly, or the nearest noise sum above it.
+``margin_edges``  ``2*N_c == Q_c`` exactly, or the nearest noise sum above it.
+``restart``       A second ``meas_done`` during the evaluation of random sums. Only the second
+                  evaluation may end in ``ctl_done``.
+``one_carrier``   One enabled carrier among eight or three.
+``ties``          Carriers with equal sums, class and budget, which give
+                  ``N_c*SQ == SN*Q_c``.
+``extremes``      Sums of 2^47 - 1, zero and one, budgets of zero, one and 0xFFFF.
+================  ===============================================================================
+
+Three directed cases follow the vectors: the reset values, a reset during an
+evaluation (outputs cleared and no ``ctl_done``), and an evaluation started in
+the first cycle after a reset.
+
 5. Cover points
 ===============
 
