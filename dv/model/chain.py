@@ -9,9 +9,11 @@ from adaptation import (
     ScheduledActuator, collect_sets, explained, schedule, setting_pieces, short_runs,
 )
 from cfr import Contexts, run_pass
+from fairshare import DECIDE, decide, measure_frame
 from registers import (
-    CNT_LIM_CLIP, CNT_UNDERFLOW, CNT_UNSERVED1, CNT_UNSERVED2, CTRL_ENABLE,
-    LATENCY_CLIP, LATENCY_UNDERFLOW, LATENCY_UNSERVED, SWITCH_EARLY, ControlModel,
+    ADDR_FSC_CFG, ADDR_FSC_THR, CNT_LIM_CLIP, CNT_UNDERFLOW, CNT_UNSERVED1, CNT_UNSERVED2,
+    CTRL_ENABLE, LATENCY_CLIP, LATENCY_UNDERFLOW, LATENCY_UNSERVED, SWITCH_EARLY, ControlModel,
+    carrier_tuple,
 )
 from readback import Readback
 from switching import apply_fixed, resolve
@@ -40,6 +42,14 @@ class Adaptation:
         self.stopped = stopped
         self.short = short
         self.unexplained = unexplained
+
+
+class PassPair:
+    def __init__(self, contexts, pulses, pass1, pass2):
+        self.contexts = contexts
+        self.pulses = pulses
+        self.pass1 = pass1
+        self.pass2 = pass2
 
 
 class Mismatch:
@@ -92,8 +102,10 @@ class Evaluation:
         self.faults = []
         self.uncovered = []
 
-        control = ControlModel(params, segment.apb, segment.last_edge, decisions).run()
+        control = ControlModel(params, segment.apb, segment.last_edge, decisions,
+                               segment.holds).run()
         self.control = control
+        self.run_controller(base)
         slots = segment.slots
         self.table = control.frame_contexts(slots)
         self.contexts = expand_contexts(self.table, slots)
@@ -102,8 +114,12 @@ class Evaluation:
         self.adaptation = None
         self.run_datapath(base)
         self.uncovered.extend((0, text) for text in self.resolution.uncovered)
-        self.uncovered.extend((edge, "%s written while adaptation runs, so the CFR hold may "
-                               "delay it" % name) for edge, name in control.held_settings)
+        self.uncovered.extend((frame, "threshold in force above 0xFFFF from frame start %d"
+                               % frame) for frame in self.wide_threshold[:1])
+        if not control.hold_known:
+            self.uncovered.extend((edge, "%s written while adaptation runs, and the trace does "
+                                   "not record the CFR hold" % name)
+                                  for edge, name in control.held_settings)
         self.collect_events()
         self.compare_dac()
         self.compare_ready()
@@ -116,20 +132,118 @@ class Evaluation:
     # -------------------------------------------------------------------------
     # Datapath
     # -------------------------------------------------------------------------
+    def run_passes(self, previous):
+        """Both passes under the current contexts, reusing previous from its first change."""
+        slots = self.segment.slots
+        segment = self.segment
+        table = self.control.frame_contexts(slots)
+        contexts = expand_contexts(table, slots)
+        pulses = dict(self.control.pulses)
+        start = first_change(contexts, pulses, previous)
+        if previous is not None and start >= slots:
+            return PassPair(contexts, pulses, previous.pass1, previous.pass2)
+        restart = max(0, start - RESTART_MARGIN) if previous is not None else 0
+        pass1 = run_pass(segment.in_i, segment.in_q, segment.valid, contexts, pulses, restart,
+                         previous.pass1 if previous else None)
+        pass2 = run_pass(pass1.out_i, pass1.out_q, segment.valid, contexts, pulses, restart,
+                         previous.pass2 if previous else None)
+        return PassPair(contexts, pulses, pass1, pass2)
+
+    # -------------------------------------------------------------------------
+    # Fair-share controller
+    # -------------------------------------------------------------------------
+    def run_controller(self, base):
+        """Replay commits and weight updates in time order, rerunning the passes as needed."""
+        control = self.control
+        segment = self.segment
+        slots = segment.slots
+        control.reset_states()
+        waiting = list(control.commits)
+        current = base
+        fresh = False
+        self.used_frames = []
+        self.wide_threshold = []
+
+        starts = [0] + control.frames.starts(1, slots)
+        for frame, next_frame in zip(starts, starts[1:]):
+            decision_edge = next_frame + DECIDE
+            while waiting and waiting[0].edge <= decision_edge:
+                control.resolve_commit(waiting.pop(0))
+                fresh = False
+            if next_frame > slots or decision_edge > segment.last_edge:
+                break
+            if not self.frame_usable(frame, next_frame, decision_edge):
+                continue
+            if not fresh:
+                current = self.run_passes(current)
+                fresh = True
+            decision = self.judge(frame, next_frame, current)
+            self.used_frames.append((frame, decision))
+            control.note_used_frame(next_frame, decision)
+            if decision.update:
+                control.add_update(frame, next_frame, decision)
+                fresh = False
+        while waiting:
+            control.resolve_commit(waiting.pop(0))
+            fresh = False
+        if not fresh:
+            current = self.run_passes(current)
+        self.pass1 = current.pass1
+        self.pass2 = current.pass2
+
+    def frame_usable(self, frame, next_frame, decision_edge):
+        control = self.control
+        here = control.frame_contexts_at(frame)
+        there = control.frame_contexts_at(next_frame)
+        if not here[1]:
+            return False
+        if (here[2], here[3], here[7]) != (there[2], there[3], there[7]):
+            return False
+        # A commit or update occupies the edges from its request or decision
+        # up to the edge before it applies, so the frame that starts at the
+        # apply edge is measured entirely under it.
+        for commit in control.commits:
+            if commit.edge - 1 <= decision_edge and commit.apply_edge - 1 >= frame - 1:
+                return False
+        for update in control.updates:
+            if update.decision_edge <= decision_edge and update.end_edge - 1 >= frame - 1:
+                return False
+        return True
+
+    def judge(self, frame, next_frame, current):
+        control = self.control
+        decision_edge = next_frame + DECIDE
+        state = control.applied(frame - 1 if frame else 0)
+        carriers = [carrier_tuple(entry) for entry in state.carriers]
+        x_i = self.segment.in_i[frame:next_frame]
+        x_q = self.segment.in_q[frame:next_frame]
+        removed_i = x_i - current.pass2.out_i[frame:next_frame]
+        removed_q = x_q - current.pass2.out_q[frame:next_frame]
+        sums = measure_frame(x_i, x_q, removed_i, removed_q, carriers)
+        fsc_cfg = control.fsc_cfg.at(decision_edge)
+        fsc_thr = control.fsc_thr.at(decision_edge)
+        context = control.frame_contexts_at(next_frame)
+        settings = {
+            "floor": fsc_cfg >> 16,
+            "weight_step": fsc_cfg & 0xFF,
+            "thr_step": fsc_thr & 0xFFFF,
+            "thr_max": fsc_thr >> 16,
+            "log2": control.frames.timeline.at(frame - 2),
+            "thresh": context[2] - state.offset,
+            "offset": state.offset,
+        }
+        decision = decide(carriers, state.weights, sums, settings)
+        decision.sums = sums
+        if context[2] > 0xFFFF:
+            self.wide_threshold.append(next_frame)
+        return decision
+
+    # -------------------------------------------------------------------------
+    # Actuator and sample-boundary settings
+    # -------------------------------------------------------------------------
     def run_datapath(self, base):
         segment = self.segment
         slots = segment.slots
-        start = first_change(self.contexts, self.pulses, base)
-        if base is not None and start >= slots:
-            self.pass1, self.pass2 = base.pass1, base.pass2
-        else:
-            restart = max(0, start - RESTART_MARGIN) if base is not None else 0
-            self.pass1 = run_pass(segment.in_i, segment.in_q, segment.valid, self.contexts,
-                                  self.pulses, restart, base.pass1 if base else None)
-            self.pass2 = run_pass(self.pass1.out_i, self.pass1.out_q, segment.valid,
-                                  self.contexts, self.pulses, restart,
-                                  base.pass2 if base else None)
-
         observed = np.zeros(slots, dtype=bool)
         seen_i = np.zeros(slots, dtype=np.int64)
         seen_q = np.zeros(slots, dtype=np.int64)

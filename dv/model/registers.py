@@ -8,7 +8,8 @@ import collections
 import numpy as np
 
 from actuator import identity_set
-from pulse import carrier_weights, composite_pulse, full_pulse
+from fairshare import DECIDE, commit_weights, share_range
+from pulse import composite_pulse, full_pulse
 
 # -----------------------------------------------------------------------------
 # Addresses
@@ -116,6 +117,8 @@ ST_UNDERFLOW = 0
 ST_UNSERVED = 1
 ST_LIM_CLIP = 2
 ST_COMMIT_DONE = 3
+ST_THR_RAISED = 4
+ST_SILENT = 5
 ST_SWAP_DONE = 13
 STATUS_MASK = 0x3FFF
 # CAP_REJECT, REJ_LIMIT, SOLVE_FAIL, ROLLBACK, ACCEPT and ITER_DONE
@@ -129,6 +132,7 @@ STATE_COEF_ACTIVE = 1 << 4
 STATE_COEF_COMMIT = 1 << 5
 STATE_TRIAL = 1 << 6
 STATE_HOST_LOADED = 8
+STATE_UPDATE_PEND = 1 << 10
 STATE_ENGINE_SHIFT = 12
 STATE_ENGINE_MASK = 0xF
 STATE_ENGINE_BITS = STATE_ENGINE_MASK << STATE_ENGINE_SHIFT
@@ -164,6 +168,11 @@ LATENCY_UNSERVED = (-2, 8)
 LATENCY_CLIP = (-40, 8)
 LATENCY_COMMIT = (0, 2)
 LATENCY_SWAP = (0, SWITCH_EARLY + SWITCH_LATE)
+# The measured sums of a frame are final once its last slot has left pass 2,
+# so SHARE and the controller's status bits change from then up to the
+# decision edge (or the apply edge for THR_RAISED).
+MEASURE_READY = 400
+UPDATE_APPLY = 2 * DECIDE
 
 
 def strobe_mask(strobe):
@@ -202,6 +211,17 @@ class Params:
             | (self.memory << 8)
             | ((self.capture.bit_length() - 1) << 12)
         )
+
+
+def window_outcomes(first, last, sample, cleared):
+    """Whether a bit set once at an edge in first..last shows at sample after a clear."""
+    low = first if cleared is None else max(first, cleared)
+    outcomes = set()
+    if low <= min(last, sample):
+        outcomes.add(True)
+    if last > sample or (cleared is not None and first < cleared):
+        outcomes.add(False)
+    return outcomes
 
 
 def to_signed16(value):
@@ -288,6 +308,28 @@ class Expect:
         return text
 
 
+class ShareExpect:
+    """SHARE word: each field within the tolerance of its exact value, or zero before any."""
+
+    def __init__(self, choices):
+        self.ranges = []
+        for (share, evm), measured in choices:
+            if measured:
+                self.ranges.append((share_range(share), share_range(evm)))
+            else:
+                self.ranges.append(((0, 0), (0, 0)))
+
+    def accepts(self, seen):
+        share = seen & 0xFFFF
+        evm = seen >> 16 & 0xFFFF
+        return any(low <= share <= high and evm_low <= evm <= evm_high
+                   for (low, high), (evm_low, evm_high) in self.ranges)
+
+    def show(self):
+        return " or ".join("share %04x..%04x evm %04x..%04x" % (low, high, evm_low, evm_high)
+                           for (low, high), (evm_low, evm_high) in self.ranges[:3])
+
+
 class SignExtended:
     """Raw feedback word: I and Q sign-extended from 14 bits."""
 
@@ -305,28 +347,72 @@ def _extends(half):
 
 
 class Commit:
-    def __init__(self, edge, candidates, choice, bank, version, carriers, weights, valid):
+    def __init__(self, edge, candidates, choice, version, carriers):
         self.edge = edge
         self.candidates = candidates
         self.choice = choice
         self.frame = candidates[choice]
-        self.bank = bank
         self.version = version
         self.carriers = carriers
-        self.weights = weights
-        self.valid = valid
+        self.bank = None
+        self.weights = None
+        self.valid = None
 
     @property
     def apply_edge(self):
         return self.frame - 1
 
 
+class PulseState:
+    """Carriers, weights, pulse bank and threshold offset in force from an apply edge."""
+
+    def __init__(self, edge, kind, bank, valid, version, carriers, weights, offset, source=None):
+        self.edge = edge
+        self.kind = kind
+        self.bank = bank
+        self.valid = valid
+        self.version = version
+        self.carriers = carriers
+        self.weights = weights
+        self.offset = offset
+        self.source = source
+
+
+class Update:
+    """A weight update decided from one frame."""
+
+    def __init__(self, frame, decision_edge, frame_apply, decision, state):
+        self.frame = frame
+        self.decision_edge = decision_edge
+        self.frame_apply = frame_apply
+        self.decision = decision
+        self.state = state
+        self.discard_edge = None
+
+    @property
+    def apply_edge(self):
+        return self.frame_apply - 1
+
+    @property
+    def end_edge(self):
+        return self.discard_edge if self.discard_edge is not None else self.apply_edge
+
+
+def carrier_tuple(entry):
+    frequency, cfg, budget = entry
+    return bool(cfg & 1), frequency, (cfg >> 4) & 3, budget
+
+
 class ControlModel:
-    def __init__(self, params, records, last_edge, decisions=()):
+    def __init__(self, params, records, last_edge, decisions=(), holds=None):
         self.params = params
         self.records = records
         self.last_edge = last_edge
         self.decisions = list(decisions)
+        self.hold = Timeline(0)
+        for edge, value in holds or ():
+            self.hold.add(edge, value)
+        self.hold_known = holds is not None
 
         self.plain = {addr: reset for addr, (_, reset, _) in PLAIN_REGISTERS.items()}
         self.shadow = [[0, 0, 0] for _ in range(params.carriers)]
@@ -337,6 +423,8 @@ class ControlModel:
 
         self.ctrl = Timeline(PLAIN_REGISTERS[ADDR_CTRL][1])
         self.cfr_cfg = Timeline(PLAIN_REGISTERS[ADDR_CFR_CFG][1])
+        self.fsc_cfg = Timeline(PLAIN_REGISTERS[ADDR_FSC_CFG][1])
+        self.fsc_thr = Timeline(PLAIN_REGISTERS[ADDR_FSC_THR][1])
         self.frames = FrameClock(frame_timeline(records))
         self.commits = []
         self.swaps = []
@@ -361,6 +449,7 @@ class ControlModel:
         self.engine_busy_seen = False
         self.mode_changes = []
         self.held_settings = []
+        self.reset_states()
 
     # -------------------------------------------------------------------------
     # Commit state seen at an edge
@@ -368,15 +457,99 @@ class ControlModel:
     def pending(self, edge):
         return any(commit.edge <= edge < commit.apply_edge for commit in self.commits)
 
+    def held(self, frame):
+        return frame > 0 and bool(self.hold.at(frame - 1))
+
     def applied(self, edge):
-        done = [commit for commit in self.commits if commit.apply_edge <= edge]
-        return done[-1] if done else None
+        index = bisect.bisect_right(self.state_edges, edge)
+        return self.states[max(0, index - 1)]
 
     def pulse_state(self, edge):
-        commit = self.applied(edge)
-        if commit is None:
-            return 0, False, 0
-        return commit.bank, commit.valid, commit.version
+        state = self.applied(edge)
+        return state.bank, state.valid, state.version
+
+    def update_pending(self, edge):
+        return any(update.decision_edge <= edge < update.end_edge for update in self.updates)
+
+    # -------------------------------------------------------------------------
+    # Carriers, weights and pulse banks in force
+    # -------------------------------------------------------------------------
+    def reset_states(self):
+        carriers = tuple((0, 0, 0) for _ in range(self.params.carriers))
+        weights = [0] * self.params.carriers
+        self.states = [PulseState(-1, "reset", 0, False, 0, carriers, weights, 0)]
+        self.state_edges = [-1]
+        self.updates = []
+        self.fsc_events = {ST_THR_RAISED: [], ST_SILENT: []}
+        self.share_events = []
+        self.pulses = {0: None}
+        self.next_pulse_version = len(self.commits) + 1
+
+    def add_state(self, state):
+        index = bisect.bisect_right(self.state_edges, state.edge)
+        self.states.insert(index, state)
+        self.state_edges.insert(index, state.edge)
+
+    def remove_state(self, state):
+        index = self.states.index(state)
+        del self.states[index]
+        del self.state_edges[index]
+
+    def resolve_commit(self, commit):
+        """Weights and pulse of a commit from the shadow values and the weights in force."""
+        for update in self.updates:
+            if update.decision_edge <= commit.edge < update.end_edge:
+                update.discard_edge = commit.edge
+                self.remove_state(update.state)
+                self.pulses.pop(update.state.version, None)
+        in_force = self.applied(commit.edge)
+        shadow = [carrier_tuple(entry) for entry in commit.carriers]
+        enabled_before = [bool(entry[1] & 1) for entry in in_force.carriers]
+        weights = commit_weights(shadow, enabled_before, in_force.weights)
+        taps_i, taps_q, valid = composite_pulse(shadow, weights)
+        commit.weights = weights
+        commit.valid = valid
+        commit.bank = 1 - in_force.bank
+        self.pulses[commit.version] = full_pulse(taps_i, taps_q) if valid else None
+        self.add_state(PulseState(commit.apply_edge, "commit", commit.bank, valid, commit.version,
+                                  commit.carriers, weights, in_force.offset, commit))
+
+    def resolve_commits(self):
+        for commit in self.commits:
+            self.resolve_commit(commit)
+
+    def update_frame(self, first):
+        """First frame start at or after slot first whose CFR state is not held."""
+        frame = self.frames.next_start(first)
+        while self.held(frame) and frame - 1 <= self.last_edge:
+            frame = self.frames.next_start(frame + 1)
+        return frame
+
+    def add_update(self, frame, next_frame, decision):
+        edge = next_frame + DECIDE
+        in_force = self.applied(edge)
+        shadow = [carrier_tuple(entry) for entry in in_force.carriers]
+        taps_i, taps_q, valid = composite_pulse(shadow, decision.weights)
+        version = self.next_pulse_version
+        self.next_pulse_version += 1
+        self.pulses[version] = full_pulse(taps_i, taps_q) if valid else None
+        frame_apply = self.update_frame(next_frame + UPDATE_APPLY)
+        state = PulseState(frame_apply - 1, "update", 1 - in_force.bank, valid, version,
+                           in_force.carriers, decision.weights, decision.offset)
+        update = Update(frame, edge, frame_apply, decision, state)
+        state.source = update
+        self.updates.append(update)
+        self.add_state(state)
+        if decision.raised:
+            self.fsc_events[ST_THR_RAISED].append((next_frame + MEASURE_READY,
+                                                   update.apply_edge + LATENCY_COMMIT[1]))
+        return update
+
+    def note_used_frame(self, next_frame, decision):
+        edge = next_frame + DECIDE
+        self.share_events.append((next_frame + MEASURE_READY, edge, decision.share))
+        if decision.any_silent:
+            self.fsc_events[ST_SILENT].append((next_frame + MEASURE_READY, edge))
 
     def swap_settling(self, edge):
         return any(swap[0] < edge <= swap[0] + SWITCH_EARLY + SWITCH_LATE for swap in self.swaps)
@@ -421,6 +594,8 @@ class ControlModel:
                 self.write(record)
             else:
                 self.read(record)
+        self.reset_states()
+        self.resolve_commits()
         return self
 
     def write(self, record):
@@ -471,6 +646,10 @@ class ControlModel:
             self.cfr_cfg.add(edge, value)
             if old != value and self.plain[ADDR_CTRL] & CTRL_ADAPT_EN:
                 self.held_settings.append((edge, "CFR_CFG"))
+        elif addr == ADDR_FSC_CFG:
+            self.fsc_cfg.add(edge, value)
+        elif addr == ADDR_FSC_THR:
+            self.fsc_thr.add(edge, value)
         elif addr == ADDR_LIM_CFG and old != value:
             self.changes.append((edge, "limit", value))
 
@@ -581,23 +760,17 @@ class ControlModel:
         candidates = []
         frame = self.frames.next_start(edge + 2)
         while True:
-            candidates.append(frame)
-            if frame - 1 >= edge + COMMIT_BOUND or frame - 1 > self.last_edge:
+            held = self.held(frame)
+            if not held:
+                candidates.append(frame)
+            if (frame - 1 >= edge + COMMIT_BOUND and not held) or frame - 1 > self.last_edge:
                 break
             frame = self.frames.next_start(frame + 1)
+        if not candidates:
+            candidates.append(frame)
         choice = self.decisions[index] if index < len(self.decisions) else 0
-        carriers = [
-            (bool(cfg & 1), freq, (cfg >> 4) & 3, budget) for freq, cfg, budget in self.shadow
-        ]
-        weights = carrier_weights(carriers)
-        taps_i, taps_q, valid = composite_pulse(carriers, weights)
-        version = index + 1
-        self.pulses[version] = full_pulse(taps_i, taps_q) if valid else None
-        bank = 1 - self.pulse_state(edge)[0]
-        self.commits.append(
-            Commit(edge, candidates, choice, bank, version,
-                   [tuple(entry) for entry in self.shadow], weights, valid)
-        )
+        self.commits.append(Commit(edge, candidates, choice, index + 1,
+                                   tuple(tuple(entry) for entry in self.shadow)))
 
     def start_swap(self, edge):
         bank = 1 - self.coef_bank
@@ -715,16 +888,23 @@ class ControlModel:
     # -------------------------------------------------------------------------
     # Frame contexts
     # -------------------------------------------------------------------------
+    def frame_contexts_at(self, frame):
+        """Context loaded at one frame start, found by replaying the frame starts before it."""
+        return self.frame_contexts(frame + 1)[-1] if frame else self.frame_contexts(1)[0]
+
     def frame_contexts(self, slots):
-        """List of (first slot, active, threshold, window, version, bank, valid)."""
+        """List of (first slot, active, threshold, window, version, bank, valid, enabled)."""
         reset_cfg = PLAIN_REGISTERS[ADDR_CFR_CFG][1]
-        table = [(0, False, reset_cfg & 0xFFFF, (reset_cfg >> 16) & 0xF, 0, 0, False)]
+        table = [(0, False, reset_cfg & 0xFFFF, (reset_cfg >> 16) & 0xF, 0, 0, False, False)]
         for frame in self.frames.starts(1, slots - 1):
+            if self.held(frame):
+                table.append((frame,) + table[-1][1:])
+                continue
             cfg = self.cfr_cfg.at(frame - 2)
             enabled = bool(self.ctrl.at(frame - 2) & CTRL_CFR_EN)
-            bank, valid, version = self.pulse_state(frame - 1)
-            table.append((frame, enabled and valid, cfg & 0xFFFF, (cfg >> 16) & 0xF,
-                          version, bank, valid))
+            state = self.applied(frame - 1)
+            table.append((frame, enabled and state.valid, (cfg & 0xFFFF) + state.offset,
+                          (cfg >> 16) & 0xF, state.version, state.bank, state.valid, enabled))
         return table
 
     # -------------------------------------------------------------------------
@@ -747,8 +927,9 @@ class ControlModel:
             for sample in samples:
                 bank, valid, _ = self.pulse_state(sample)
                 pend = self.pending(sample)
-                busy |= STATE_SYNTH_BUSY if pend else 0
-                values.append(static | pend * STATE_COMMIT_PEND
+                update = self.update_pending(sample)
+                busy |= STATE_SYNTH_BUSY if pend or update else 0
+                values.append(static | pend * STATE_COMMIT_PEND | update * STATE_UPDATE_PEND
                               | bank * STATE_PULSE_BANK | valid * STATE_PULSE_VALID)
             return Expect(values, busy | settling)
         if kind == "cfr_eff":
@@ -756,7 +937,7 @@ class ControlModel:
             values = []
             for slot in range(edge - 4, edge + 1):
                 entry = contexts[max(0, bisect.bisect_right(starts, slot) - 1)]
-                _, active, level, window, _, bank, valid = entry
+                _, active, level, window, _, bank, valid, _ = entry
                 values.append(level | window << 16 | active * CFR_EFF_ACTIVE
                               | bank * CFR_EFF_BANK | valid * CFR_EFF_VALID)
             return Expect(values)
@@ -764,23 +945,29 @@ class ControlModel:
             carrier, offset = data
             values = []
             for sample in samples:
-                commit = self.applied(sample)
-                if commit is None:
-                    values.append(0)
-                elif offset == 0x18:
-                    values.append(commit.weights[carrier])
+                state = self.applied(sample)
+                if offset == 0x18:
+                    values.append(state.weights[carrier])
                 else:
-                    values.append(commit.carriers[carrier][(offset - 0x0C) // 4])
+                    values.append(state.carriers[carrier][(offset - 0x0C) // 4])
             return Expect(values)
         if kind == "capdata":
             return self.expect_capture(*data)
         if kind == "share":
-            commit = self.applied(edge)
-            if any(commit.carriers[index][1] & 1 for index in range(self.params.carriers)) \
-                    if commit else False:
-                return None
-            return Expect([0])
+            return self.expect_share(data, samples)
         return None
+
+    def expect_share(self, carrier, samples):
+        choices = set()
+        for sample in samples:
+            current = ((0.0, 0.0), False)
+            for first, last, shares in self.share_events:
+                if last <= sample:
+                    current = (shares[carrier], True)
+                elif first <= sample:
+                    choices.add((shares[carrier], True))
+            choices.add(current)
+        return ShareExpect(sorted(choices))
 
     def expect_capture(self, memory, index):
         sizes = {0: self.params.capture + CAPTURE_HISTORY,
@@ -819,6 +1006,8 @@ class ControlModel:
         sources[ST_COMMIT_DONE].append((applied, LATENCY_COMMIT))
         swapped = np.array([swap[0] for swap in self.swaps], dtype=np.int64)
         sources[ST_SWAP_DONE].append((swapped, LATENCY_SWAP))
+        for bit, windows in self.fsc_events.items():
+            sources[bit].extend(("window", first, last) for first, last in windows)
         return sources
 
     def expect_status(self, edge, events):
@@ -831,7 +1020,13 @@ class ControlModel:
             cleared = clears[position - 1] if position else None
             surely = False
             maybe = False
-            for times, latency in feeds:
+            for feed in feeds:
+                if isinstance(feed[0], str):
+                    outcomes = window_outcomes(feed[1], feed[2], sample, cleared)
+                    surely |= outcomes == {True}
+                    maybe |= True in outcomes
+                    continue
+                times, latency = feed
                 outcomes = set()
                 for shift in range(latency[0], latency[1] + 1):
                     top = np.searchsorted(times, sample - shift, side="right")

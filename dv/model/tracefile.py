@@ -78,6 +78,7 @@ class Segment:
         self.checkpoints = []
         self.windows = []
         self.targets = []
+        self.hold_rows = []
         self.reset_edge = None
 
     def finish(self):
@@ -92,6 +93,8 @@ class Segment:
         self.dac_i = dac[:, 1]
         self.dac_q = dac[:, 2]
         self.plant_edge, self.plant = _parse_plant(self.plant_rows, self.plant_lines)
+        self.holds = self.hold_rows or None
+        del self.hold_rows
         del self.input_rows, self.dac_rows, self.input_lines, self.dac_lines
         del self.plant_rows, self.plant_lines
 
@@ -276,6 +279,11 @@ def read_trace(path):
                     raise TraceError("malformed T record")
                 segment.targets.append(Target(fields[1], fields[2], fields[3], fields[4], number))
                 continue
+            elif tag == "H":
+                if segment is None or len(fields) != 3 or fields[2] not in ("0", "1"):
+                    raise TraceError("malformed H record")
+                edge = _number(fields[1])
+                segment.hold_rows.append((edge, int(fields[2])))
             elif tag == "C":
                 continue
             else:
