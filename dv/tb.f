@@ -16,3 +16,4 @@ dv/checkers/vl_bind.sv
 dv/tb/vl_tb_if.sv
 dv/tb/vl_tb_pkg.sv
 dv/tb/tb.sv
+dv/tb/vl_tb_probe.sv

@@ -433,4 +433,21 @@ class Evaluation:
                     parts.append("limiter at %04x %s" % (setting["limit"], clipped))
         if not self.segment.valid[slot]:
             parts.append("invalid slot")
-        return "slot %d, %s" % (slot, ", ".join(parts) if parts else "no peak nearby")
+        parts.append(self.describe_context(slot))
+        return "slot %d, %s" % (slot, ", ".join(parts))
+
+    def describe_context(self, slot):
+        starts = [entry[0] for entry in self.table]
+        entry = self.table[max(0, int(np.searchsorted(starts, slot, side="right")) - 1)]
+        frame, active, level, window, version, bank, _, _ = entry
+        if not active:
+            return "CFR inactive since frame start %d" % frame
+        source = "reset"
+        for state in self.control.states:
+            if state.version == version:
+                if state.kind == "commit":
+                    source = "the commit at edge %d" % state.source.edge
+                else:
+                    source = "the update from frame %d" % state.source.frame
+        return ("context of frame start %d: threshold %04x, window %d, pulse bank %d from %s"
+                % (frame, level, window, bank, source))

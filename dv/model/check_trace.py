@@ -143,6 +143,7 @@ def report_segment(index, result, shown):
             lines.append("  segment %d: commit at edge %d applied at frame start %d "
                          "(candidate %d of %d)" % (index, commit.edge, commit.frame,
                                                     commit.choice + 1, len(commit.candidates)))
+    lines.extend(report_fairshare(index, result))
     changes = result.resolution.changes
     for change in changes[:SHOWN_SWITCHES]:
         lines.append("  segment %d: %s" % (index, change.describe()))
@@ -152,6 +153,30 @@ def report_segment(index, result, shown):
     lines.extend(report_scope(index, result))
     for mismatch in result.mismatches[: max(0, SHOWN_MISMATCHES - shown)]:
         lines.append("MISMATCH segment %d edge %d: %s" % (index, mismatch.edge, mismatch.text))
+    return lines
+
+
+def report_fairshare(index, result):
+    control = result.control
+    used = result.used_frames
+    if not used:
+        return ["  segment %d: fair share: no frame used" % index]
+    lines = ["  segment %d: fair share: %d frames used, %d updates decided"
+             % (index, len(used), len(control.updates))]
+    for update in control.updates[:SHOWN_SWITCHES]:
+        decision = update.decision
+        if update.discard_edge is not None:
+            fate = "discarded by the commit at edge %d" % update.discard_edge
+        else:
+            fate = "applied at frame start %d" % update.frame_apply
+        step = "threshold raised" if decision.raised else "weights stepped"
+        if decision.lowered:
+            step += ", threshold lowered"
+        lines.append("  segment %d: update from frame %d decided at edge %d, %s, %s, offset %d, "
+                     "weights %s" % (index, update.frame, update.decision_edge, fate, step,
+                                     decision.offset, " ".join(str(w) for w in decision.weights)))
+    if len(control.updates) > SHOWN_SWITCHES:
+        lines.append("  segment %d: %d more updates" % (index, len(control.updates) - SHOWN_SWITCHES))
     return lines
 
 

@@ -196,11 +196,16 @@ class vl_env;
     if ($isunknown({sys.dac_valid, sys.dac_i, sys.dac_q, sys.irq}))
       tb_error($sformatf("edge %0d: DAC port or irq unknown", edge_num));
     trace.dac(edge_num, sys.dac_valid, shortint'(sys.dac_i), shortint'(sys.dac_q));
+    if ($isunknown(sys.cfr_hold)) tb_error($sformatf("edge %0d: CFR hold unknown", edge_num));
+    if (edge_num == 0 || sys.cfr_hold !== last_hold) trace.hold(edge_num, sys.cfr_hold === 1'b1);
+    last_hold = sys.cfr_hold;
     if (edge_num - DAC_OFFSET >= MAX_EDGES) reason = check_long(edge_num);
     else
       reason = monitor.check(edge_num, sys.dac_valid, shortint'(sys.dac_i), shortint'(sys.dac_q));
     if (reason != "") tb_error(reason);
   endfunction
+
+  logic last_hold;
 
   // Past the slot history only the latency and zero checks remain
   bit long_run;

@@ -20,6 +20,9 @@ interface vl_sys_if (
 
   // set by the recorder from edge 0 of a reset segment until rst_n falls
   logic        in_segment = 1'b0;
+
+  // CFR hold of the sequencer, driven by a bound probe
+  logic        cfr_hold;
 endinterface
 
 interface vl_axis_if (
