@@ -311,6 +311,8 @@ class Expect:
 class ShareExpect:
     """SHARE word: each field within the tolerance of its exact value, or zero before any."""
 
+    dont_care = 0
+
     def __init__(self, choices):
         self.ranges = []
         for (share, evm), measured in choices:
@@ -318,6 +320,11 @@ class ShareExpect:
                 self.ranges.append((share_range(share), share_range(evm)))
             else:
                 self.ranges.append(((0, 0), (0, 0)))
+
+    @property
+    def values(self):
+        return [(low + high) // 2 | ((evm_low + evm_high) // 2) << 16
+                for (low, high), (evm_low, evm_high) in self.ranges]
 
     def accepts(self, seen):
         share = seen & 0xFFFF
@@ -499,7 +506,7 @@ class ControlModel:
         """Weights and pulse of a commit from the shadow values and the weights in force."""
         for update in self.updates:
             if update.decision_edge <= commit.edge < update.end_edge:
-                update.discard_edge = commit.edge
+                update.discard_edge = commit.edge - 1
                 self.remove_state(update.state)
                 self.pulses.pop(update.state.version, None)
         in_force = self.applied(commit.edge)

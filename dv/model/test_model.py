@@ -6,12 +6,15 @@ import numpy as np
 import pytest
 
 import check_trace
+import cfr_float
+import fairshare
 import newton_ref
 import registers
+from scipy import signal as scipy_signal
 from actuator import basis_terms, identity_set, volterra
 from cfr import Contexts, run_pass
 from fixedpoint import cordic_vector
-from pulse import carrier_weights, composite_pulse, full_pulse
+from pulse import COS_TABLE, SIN_TABLE, carrier_weights, composite_pulse, full_pulse
 from chain import Evaluation
 from registers import ControlModel, Params
 from tracefile import ApbRecord
@@ -846,3 +849,380 @@ def test_engine_wait_may_show_after_a_short_adapt_enable():
     state = [control.expect_read(record, payload, {}, table) for record, _, payload in control.reads]
     assert state[0].accepts(loaded | waiting) and state[2].accepts(loaded)
     assert not state[2].accepts(loaded | waiting)
+
+
+# -----------------------------------------------------------------------------
+# Fair-share measurement
+# -----------------------------------------------------------------------------
+def float_class_power(signal, frequency, pulse_class):
+    """Downmix with Python integers, then a CIC by convolution in double precision."""
+    index = [((n * frequency % 2 ** 32 + 2 ** 21) >> 22) % 1024 for n in range(len(signal))]
+    cosine = COS_TABLE[index].astype(np.float64)
+    sine = SIN_TABLE[index].astype(np.float64)
+    mixed_i = np.floor((signal.real * cosine + signal.imag * sine) / 16384.0)
+    mixed_q = np.floor((signal.imag * cosine - signal.real * sine) / 16384.0)
+    shift = 7 - pulse_class
+    decimation = 2 ** shift
+    response = np.convolve(np.convolve(np.ones(decimation), np.ones(decimation)),
+                           np.ones(decimation))
+    taken = np.arange(decimation - 1, len(signal), decimation)
+    total = 0.0
+    for mixed in (mixed_i, mixed_q):
+        filtered = scipy_signal.lfilter(response, [1.0], mixed)[taken]
+        scaled = np.clip(np.floor(np.round(filtered) / 2.0 ** (3 * shift)), -32768, 32767)
+        total += float((scaled[taken >= fairshare.SETTLE] ** 2).sum())
+    return total
+
+
+@pytest.mark.parametrize("pulse_class", [0, 1, 2, 3])
+def test_measurement_matches_a_float_cic(pulse_class):
+    rng = np.random.default_rng(40 + pulse_class)
+    count = 16384
+    signal = rng.integers(-32768, 32768, count) + 1j * rng.integers(-32768, 32768, count)
+    frequency = int(rng.integers(0, 2 ** 32))
+    expected = float_class_power(signal, frequency, pulse_class)
+    mixed = fairshare.downmix(signal.real.astype(np.int64), signal.imag.astype(np.int64), frequency)
+    assert fairshare.class_power(*mixed, pulse_class) == expected
+    # Full-scale input takes every integrator through its 38-bit wrap.
+    assert count ** 3 * 32768 > 2 ** 38
+
+
+def test_measurement_saturates_the_removed_signal():
+    count = 4096
+    big = np.full(count, 70000, dtype=np.int64)
+    zero = np.zeros(count, dtype=np.int64)
+    carriers = [(True, 0, 3, 1000)]
+    sums = fairshare.measure_frame(zero, zero, big, zero, carriers)
+    clipped = fairshare.measure_frame(zero, zero, np.full(count, 32767), zero, carriers)
+    assert sums == clipped and sums[0][0] == 0 and sums[0][1] > 0
+
+
+# -----------------------------------------------------------------------------
+# Fair-share controller
+# -----------------------------------------------------------------------------
+SETTINGS = {"floor": 0, "log2": 10, "weight_step": 8, "thr_step": 0x100, "thr_max": 0x7FFF,
+            "thresh": 0x2000, "offset": 0}
+
+
+def carriers_of(classes, budgets):
+    return [(True, 0, pulse_class, budget) for pulse_class, budget in zip(classes, budgets)]
+
+
+def sums_for(signal, noise_over_allowance, classes, budgets):
+    """Sums that give each carrier noise at a chosen multiple of its allowance."""
+    sums = []
+    for ratio_wanted, pulse_class, budget in zip(noise_over_allowance, classes, budgets):
+        allowance = signal * (budget / 65536.0) ** 2
+        noise = allowance * ratio_wanted / float(fairshare.KC[pulse_class])
+        sums.append((signal >> (7 - pulse_class), int(noise) >> (7 - pulse_class)))
+    return sums
+
+
+def test_silent_carrier_is_left_out():
+    carriers = carriers_of([3, 3], [8192, 8192])
+    settings = dict(SETTINGS, floor=100)
+    floor = 100 * 2 ** (10 + 8)
+    sums = [(floor // 16, 0), (floor // 16 - 1, 5)]
+    decision = fairshare.decide(carriers, [8192, 8192], sums, settings)
+    assert decision.live == [True, False] and decision.silent == [False, True]
+    assert decision.share[1] == (0.0, 0.0)
+    # The silent carrier keeps its weight, the live one steps up, and both are normalized.
+    assert decision.weights == [8192 * 264 * 16384 // (8192 * 264 + 8192 * 256),
+                                8192 * 256 * 16384 // (8192 * 264 + 8192 * 256)]
+    none_live = fairshare.decide(carriers, [8192, 8192], [(0, 0), (0, 0)], settings)
+    assert not none_live.update and none_live.silent == [True, True]
+
+
+def test_over_budget_raises_the_threshold():
+    classes, budgets = [2, 0], [6554, 3277]
+    sums = sums_for(1 << 36, [1.5, 0.2], classes, budgets)
+    decision = fairshare.decide(carriers_of(classes, budgets), [9000, 7384], sums, SETTINGS)
+    assert decision.over_budget == [True, False] and decision.raised
+    assert decision.offset == 0x100 and decision.weights == [9000, 7384]
+
+
+def test_threshold_at_its_maximum_steps_the_weights():
+    classes, budgets = [2, 0], [6554, 3277]
+    sums = sums_for(1 << 36, [1.5, 0.2], classes, budgets)
+    settings = dict(SETTINGS, thr_max=0x2000 + 0x100 - 1)
+    decision = fairshare.decide(carriers_of(classes, budgets), [9000, 7384], sums, settings)
+    assert not decision.raised and decision.offset == 0
+    assert decision.over_share == [True, False]
+    values = [9000 * 248, 7384 * 264]
+    assert decision.weights == [value * 16384 // sum(values) for value in values]
+
+
+def test_margin_everywhere_lowers_the_threshold():
+    classes, budgets = [1, 1, 1], [3000, 3000, 3000]
+    sums = sums_for(1 << 38, [0.1, 0.4, 0.2], classes, budgets)
+    settings = dict(SETTINGS, offset=0x80)
+    decision = fairshare.decide(carriers_of(classes, budgets), [5461, 5461, 5461], sums, settings)
+    assert decision.margin == [True, True, True] and decision.lowered
+    assert decision.offset == 0
+    assert decision.over_share == [False, True, False]
+    shares = [share for share, _ in decision.share]
+    assert shares == pytest.approx([0.1 / 0.7, 0.4 / 0.7, 0.2 / 0.7], rel=1e-3)
+    evm = decision.share[1][1]
+    assert evm == pytest.approx(np.sqrt(0.4) * 3000 / 65536, rel=1e-3)
+    one_short = sums_for(1 << 38, [0.1, 0.6, 0.2], classes, budgets)
+    decision = fairshare.decide(carriers_of(classes, budgets), [5461, 5461, 5461], one_short,
+                                settings)
+    assert not decision.lowered and decision.offset == 0x80
+
+
+def test_weight_floor_and_normalization():
+    classes, budgets = [0, 3, 3], [4000, 4000, 4000]
+    settings = dict(SETTINGS, floor=1)
+    floor = 2 ** (10 + 8)
+    sums = sums_for(1 << 38, [0.9, 0.1], classes[:2], budgets[:2]) + [(floor // 16 - 1, 0)]
+    decision = fairshare.decide(carriers_of(classes, budgets), [1, 0, 16382], sums, settings)
+    assert decision.over_share == [True, False, False] and decision.silent[2]
+    # 1 * 248 is raised to the floor, which normalizes to one LSB here.
+    assert decision.weights == [256 * 16384 // (256 + 256 * 16382), 0,
+                                256 * 16382 * 16384 // (256 + 256 * 16382)]
+    assert decision.weights[0] == 1
+
+    classes, budgets = [0, 3, 3, 3], [4000, 4000, 4000, 4000]
+    sums = sums_for(1 << 38, [0.9, 0.1, 0.1, 0.1], classes, budgets)
+    weights = [1, 5461, 5461, 5461]
+    decision = fairshare.decide(carriers_of(classes, budgets), weights, sums,
+                                dict(SETTINGS, weight_step=255))
+    values = [256] + [5461 * 511] * 3
+    assert decision.weights == [value * 16384 // sum(values) for value in values]
+    assert 16384 - 4 < sum(decision.weights) <= 16384
+
+
+def test_binary32_steps_round_and_flush():
+    assert fairshare.from_int(2 ** 24 + 1) == 2 ** 24
+    assert fairshare.from_int(2 ** 24 + 3) == 2 ** 24 + 4
+    tiny = np.float32(2.0 ** -70)
+    assert fairshare.fmul(tiny, tiny) == 0.0
+    assert fairshare.fmul(np.float32(2.0 ** -130), np.float32(2.0 ** 10)) == 0.0
+    assert [float(value) for value in fairshare.KC] == pytest.approx(
+        [0.80220, 0.82806, 0.90161, 0.94598], abs=1e-5)
+
+
+# -----------------------------------------------------------------------------
+# Commit weights
+# -----------------------------------------------------------------------------
+def commit_sequence(params, steps):
+    """steps: (carrier, enable, budget) per commit; returns the weights after each."""
+    records = [write(2, 0x010, 10)]
+    edge = 5
+    for carrier, enable, budget in steps:
+        base = 0x100 + 0x20 * carrier
+        records += [write(edge, base, 0x01000000 * (carrier + 1)),
+                    write(edge + 3, base + 4, int(enable) | (carrier % 4) << 4),
+                    write(edge + 6, base + 8, budget), write(edge + 9, 0x00C, 1)]
+        edge += 4096
+    control = ControlModel(params, records, edge + 4096, decisions=[0] * len(steps)).run()
+    return [commit.weights for commit in control.commits], [commit.valid for commit in
+                                                           control.commits]
+
+
+def test_carriers_enabled_one_by_one_keep_their_weights():
+    budgets = [3000, 1500, 4500, 2000]
+    steps = [(carrier, True, budget) for carrier, budget in enumerate(budgets)]
+    weights, valid = commit_sequence(Params(), steps)
+    assert all(valid)
+    expected = [0] * 8
+    for count in range(1, len(budgets) + 1):
+        enabled_sum = sum(budgets[:count])
+        values = expected[:count - 1] + [budgets[count - 1] * 16384 // enabled_sum] + [0] * (8 - count)
+        total = sum(values)
+        expected = [value * 16384 // total for value in values]
+        assert weights[count - 1] == expected
+        assert 16384 - count < sum(expected) <= 16384
+
+
+def test_single_carrier_build_disabled_and_enabled_again():
+    weights, valid = commit_sequence(Params(carriers=1), [(0, True, 2000), (0, False, 2000),
+                                                         (0, True, 900)])
+    assert weights == [[16384], [0], [16384]]
+    assert valid == [True, False, True]
+
+
+# -----------------------------------------------------------------------------
+# Update timing on model-generated traces
+# -----------------------------------------------------------------------------
+def fair_share_program(retune=None):
+    steps = [(2, "W", 0x010, 10, 0xF), (5, "W", 0x02C, 0x00000010, 0xF),
+             (8, "W", 0x030, 0x7FFF0080, 0xF)]
+    edge = 11
+    for carrier, (freq, cls, budget) in enumerate(((0x08000000, 2, 2000), (0xF0000000, 1, 4000))):
+        for offset, value in ((0x0, freq), (0x4, 1 | cls << 4), (0x8, budget)):
+            steps.append((edge, "W", 0x100 + 0x20 * carrier + offset, value, 0xF))
+            edge += 3
+    steps += [(edge, "W", 0x014, 0x00041800, 0xF), (edge + 3, "W", 0x008, 0x3, 0xF),
+              (edge + 6, "W", 0x00C, 0x1, 0xF)]
+    if retune is not None:
+        steps += [(retune, "W", 0x100, 0x09000000, 0xF), (retune + 3, "W", 0x00C, 0x1, 0xF)]
+    for read_edge in range(3000, 40000, 1500):
+        steps += [(read_edge, "R", 0x028, 0, 0), (read_edge + 3, "R", 0x018, 0, 0),
+                  (read_edge + 6, "R", 0x118, 0, 0), (read_edge + 9, "R", 0x13C, 0, 0),
+                  (read_edge + 12, "R", 0x020, 0, 0)]
+    return steps
+
+
+def carrier_signal(count, seed=RNG_SEED):
+    rng = np.random.default_rng(seed)
+    time = np.arange(count)
+    total = np.zeros(count, dtype=np.complex128)
+    for frequency, taps in ((2 ** 27, 40), (-(2 ** 28), 20)):
+        symbols = rng.normal(size=count) + 1j * rng.normal(size=count)
+        shaped = np.convolve(symbols, np.hanning(taps), "same")
+        total += shaped / np.std(shaped) * np.exp(2j * np.pi * frequency * time / 2.0 ** 32)
+    total *= 4000.0 / np.std(total)
+    return (np.clip(np.round(total.real), -32768, 32767).astype(np.int64),
+            np.clip(np.round(total.imag), -32768, 32767).astype(np.int64))
+
+
+FS_SLOTS = 40000
+
+
+@pytest.fixture(scope="module")
+def fair_share_run():
+    x_i, x_q = carrier_signal(FS_SLOTS)
+    segment = build_segment(Params(), x_i, x_q, np.ones(FS_SLOTS, dtype=bool), fair_share_program())
+    return Evaluation(segment, Params(), [0])
+
+
+def occupied(update):
+    return update.decision_edge, update.end_edge
+
+
+def test_every_update_is_judged_by_a_frame_under_the_one_before(fair_share_run):
+    control = fair_share_run.control
+    used = [frame for frame, _ in fair_share_run.used_frames]
+    assert len(control.updates) >= 3
+    for update in control.updates:
+        assert update.frame_apply >= update.frame + 1024 + 2 * fairshare.DECIDE
+        assert update.frame_apply == control.frames.next_start(update.frame + 1024 + 4096)
+        # Frames measured while the update waits drive no second step.
+        assert not [frame for frame in used
+                    if update.frame < frame < update.frame_apply]
+    for earlier, later in zip(control.updates, control.updates[1:]):
+        assert later.frame >= earlier.frame_apply
+    assert any(update.frame == earlier.frame_apply
+               for earlier, update in zip(control.updates, control.updates[1:]))
+
+
+def test_updates_change_threshold_and_bank_in_the_contexts(fair_share_run):
+    table = fair_share_run.table
+    by_frame = {entry[0]: entry for entry in table}
+    applied = [update for update in fair_share_run.control.updates
+               if update.frame_apply < FS_SLOTS]
+    assert applied
+    for update in applied:
+        entry = by_frame[update.frame_apply]
+        assert entry[2] == 0x1800 + update.decision.offset
+        assert entry[5] == update.state.bank
+        before = by_frame[update.frame_apply - 1024]
+        assert before[5] != entry[5]
+
+
+def test_commit_straddling_frame_is_not_used():
+    x_i, x_q = carrier_signal(FS_SLOTS)
+    retune = 14000
+    segment = build_segment(Params(), x_i, x_q, np.ones(FS_SLOTS, dtype=bool),
+                            fair_share_program(retune))
+    result = Evaluation(segment, Params(), [0, 1])
+    commit = result.control.commits[1]
+    used = [frame for frame, _ in result.used_frames]
+    assert [frame for frame in used if frame - 1 <= commit.edge + fairshare.DECIDE
+            and frame + 1024 > commit.edge - 1 and frame < commit.frame] == []
+    assert commit.frame in used
+    discarded = [update for update in result.control.updates if update.discard_edge is not None]
+    for update in discarded:
+        assert update.decision_edge <= commit.edge - 1 < update.apply_edge
+    assert all(state.source not in discarded for state in result.control.states)
+
+
+def test_held_frame_starts_delay_an_update():
+    x_i, x_q = carrier_signal(FS_SLOTS)
+    segment = build_segment(Params(), x_i, x_q, np.ones(FS_SLOTS, dtype=bool), fair_share_program())
+    free = Evaluation(segment, Params(), [0])
+    first = free.control.updates[0]
+    segment.holds = [(0, 0), (first.frame_apply - 1, 1), (first.frame_apply + 2048, 0)]
+    held = Evaluation(segment, Params(), [0])
+    update = held.control.updates[0]
+    assert update.frame == first.frame
+    assert update.frame_apply == first.frame_apply + 3072
+
+
+def test_check_of_weight_share_and_state_reads(tmp_path):
+    x_i, x_q = carrier_signal(FS_SLOTS)
+    params = Params()
+    segment = generate(params, x_i, x_q, np.ones(FS_SLOTS, dtype=bool), fair_share_program())
+    path = tmp_path / "fair.trace"
+    write_trace(path, segment, params, {"test": "fair"})
+    assert check_trace.main([str(path), "--quiet"]) == 0
+    lines = path.read_text().splitlines()
+    share_reads = [index for index, line in enumerate(lines)
+                   if line.startswith("A ") and " R 13c " in line and not line.endswith("00000000 0")]
+    state_reads = [index for index, line in enumerate(lines)
+                   if line.startswith("A ") and " R 028 " in line and int(line.split()[4], 16) & 0x400]
+    assert share_reads and state_reads
+
+    def rewrite(index, change):
+        edited = list(lines)
+        fields = edited[index].split()
+        fields[4] = "%08x" % change(int(fields[4], 16))
+        edited[index] = " ".join(fields)
+        path.write_text("\n".join(edited) + "\n")
+        return check_trace.main([str(path), "--quiet"])
+
+    assert rewrite(share_reads[-1], lambda value: value + 1) == 0
+    assert rewrite(share_reads[-1], lambda value: value + 5) == 1
+    assert rewrite(share_reads[-1], lambda value: value + (5 << 16)) == 1
+    assert rewrite(state_reads[0], lambda value: value & ~0x400) == 1
+
+
+# -----------------------------------------------------------------------------
+# Floating-point CFR reference
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("threshold, flips", [(0x2400, 0), (0x2000, None)])
+def test_fixed_point_cfr_stays_close_to_the_float_reference(threshold, flips):
+    count = 40000
+    x_i, x_q = carrier_signal(count, seed=11)
+    carriers = [(True, 0x08000000, 2, 2000), (True, 0xF0000000, 1, 4000)]
+    weights = fairshare.commit_weights(carriers, [False, False], [0, 0])
+    taps_i, taps_q, _ = composite_pulse(carriers, weights)
+    window = 4
+    valid = np.ones(count, dtype=bool)
+    contexts = contexts_for(count, True, threshold, window)
+    pulses = {1: full_pulse(taps_i, taps_q)}
+    first = run_pass(x_i, x_q, valid, contexts, pulses)
+    second = run_pass(first.out_i, first.out_q, valid, contexts, pulses)
+    fixed = second.out_i + 1j * second.out_q
+    signal = x_i + 1j * x_q
+    reference, peaks1, peaks2 = cfr_float.float_cfr(signal, valid, float(threshold), window,
+                                                    cfr_float.float_pulse(carriers, weights))
+    assert len(peaks1) > 80
+    figures = cfr_float.error_figures(fixed, reference, signal,
+                                      (first.peaks["slot"], np.zeros(0, dtype=np.int64)),
+                                      (peaks1, np.zeros(0, dtype=np.int64)))
+    if flips is not None:
+        assert figures["differing_peaks"] == flips
+    assert figures["kept"] > 0.8
+    # Tap quantization and the rounding of every pulse term leave about half an
+    # LSB RMS, far below the -60 dBc noise target. A wrong tap, sign or peak
+    # costs tens of dB.
+    assert figures["error_db"] < -70
+    assert figures["error_to_removed_db"] < -40
+    assert figures["max_lsb"] < 16
+    assert len(peaks2) <= len(second.peaks["slot"])
+
+
+def test_float_reference_finds_a_wrong_pulse():
+    count = 20000
+    x_i, x_q = carrier_signal(count, seed=12)
+    carriers = [(True, 0x08000000, 2, 2000), (True, 0xF0000000, 1, 4000)]
+    weights = fairshare.commit_weights(carriers, [False, False], [0, 0])
+    valid = np.ones(count, dtype=bool)
+    signal = x_i + 1j * x_q
+    right, _, _ = cfr_float.float_cfr(signal, valid, 11264.0, 4,
+                                      cfr_float.float_pulse(carriers, weights))
+    wrong, _, _ = cfr_float.float_cfr(signal, valid, 11264.0, 4,
+                                      cfr_float.float_pulse(carriers, weights[::-1]))
+    assert 10 * np.log10(np.mean(np.abs(right - wrong) ** 2) / np.mean(np.abs(signal) ** 2)) > -60
