@@ -116,6 +116,12 @@ class Evaluation:
         self.uncovered.extend((0, text) for text in self.resolution.uncovered)
         self.uncovered.extend((frame, "threshold in force above 0xFFFF from frame start %d"
                                % frame) for frame in self.wide_threshold[:1])
+        if not control.hold_known and control.adapt_start is not None:
+            late = [update for update in control.updates
+                    if update.apply_edge >= control.adapt_start and update.discard_edge is None]
+            self.uncovered.extend((update.decision_edge, "weight update from frame %d while "
+                                   "adaptation runs, and the trace does not record the CFR hold"
+                                   % update.frame) for update in late[:1])
         if not control.hold_known:
             self.uncovered.extend((edge, "%s written while adaptation runs, and the trace does "
                                    "not record the CFR hold" % name)

@@ -456,6 +456,7 @@ class ControlModel:
         self.engine_busy_seen = False
         self.mode_changes = []
         self.held_settings = []
+        self.state_serial = 0
         self.reset_states()
 
     # -------------------------------------------------------------------------
@@ -486,6 +487,8 @@ class ControlModel:
         weights = [0] * self.params.carriers
         self.states = [PulseState(-1, "reset", 0, False, 0, carriers, weights, 0)]
         self.state_edges = [-1]
+        self.state_serial += 1
+        self.context_cache = None
         self.updates = []
         self.fsc_events = {ST_THR_RAISED: [], ST_SILENT: []}
         self.share_events = []
@@ -493,11 +496,13 @@ class ControlModel:
         self.next_pulse_version = len(self.commits) + 1
 
     def add_state(self, state):
+        self.state_serial += 1
         index = bisect.bisect_right(self.state_edges, state.edge)
         self.states.insert(index, state)
         self.state_edges.insert(index, state.edge)
 
     def remove_state(self, state):
+        self.state_serial += 1
         index = self.states.index(state)
         del self.states[index]
         del self.state_edges[index]
@@ -896,8 +901,15 @@ class ControlModel:
     # Frame contexts
     # -------------------------------------------------------------------------
     def frame_contexts_at(self, frame):
-        """Context loaded at one frame start, found by replaying the frame starts before it."""
-        return self.frame_contexts(frame + 1)[-1] if frame else self.frame_contexts(1)[0]
+        """Context loaded at one frame start, from a table kept until the states change."""
+        key = (self.state_serial, frame)
+        if self.context_cache is None or self.context_cache[0] != self.state_serial \
+                or self.context_cache[1] < frame + 1:
+            length = max(frame + 1, 2 * (self.context_cache[1] if self.context_cache else 0))
+            table = self.frame_contexts(length)
+            self.context_cache = (key[0], length, table, [entry[0] for entry in table])
+        _, _, table, starts = self.context_cache
+        return table[bisect.bisect_right(starts, frame) - 1]
 
     def frame_contexts(self, slots):
         """List of (first slot, active, threshold, window, version, bank, valid, enabled)."""
