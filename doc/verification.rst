@@ -154,9 +154,20 @@ Record                                   Meaning
 ``A e R addr data - err``                read completed at edge ``e`` with ``prdata``
 ``D e v i q``                            DAC port at edge ``e``: ``dac_valid``, signed
                                          ``dac_i`` and ``dac_q``
+``H e h``                                CFR hold of the sequencer sampled at edge ``e``,
+                                         written at edge 0 and at every change
 ``C text``                               comment, check result or cover count, ignored by
                                          the model
 =======================================  ===================================================
+
+The ``H`` record is the only one not taken at a port. A bound probe copies
+``seq_cfr_hold`` of the sequencer, because the CFR hold of an evaluation pair
+(interface specification, section 7.5) decides at which frame start a weight
+update, a commit or a CFR setting applies, and no register shows it. A frame
+start ``F`` is held when the last ``H`` record at or before edge ``F - 1`` has
+``h = 1``. Without ``H`` records the model check takes the CFR state as never
+held, and reports a weight update or CFR setting change under adaptation as
+not covered.
 
 ``P slots`` is the least number of ``D`` records the test writes, summed over
 its segments. The model check refuses a trace with fewer. Slot ``s`` is
