@@ -167,7 +167,7 @@ class Decision:
         self.signal = [None] * count
         self.noise = [None] * count
         self.allowance = [None] * count
-        self.share = [(0.0, 0.0)] * count
+        self.share = [None] * count
         self.update = False
         self.raised = False
         self.lowered = False
@@ -225,7 +225,8 @@ def decide(carriers, weights, sums, settings):
         decision.margin[carrier] = bool(fmul(F32(2.0), noise) <= allowance)
         decision.over_share[carrier] = bool(fmul(noise, total_allowance)
                                             > fmul(total_noise, allowance))
-        decision.share[carrier] = (ratio(noise, total_noise), root_ratio(noise, decision.signal[carrier]))
+        decision.share[carrier] = (ratio(noise, total_noise),
+                                   root_ratio(noise, decision.signal[carrier]))
 
     decision.update = True
     offset = settings["offset"]

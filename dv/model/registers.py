@@ -309,17 +309,17 @@ class Expect:
 
 
 class ShareExpect:
-    """SHARE word: each field within the tolerance of its exact value, or zero before any."""
+    """SHARE word: each field within 2 LSB of its exact value, or zero when not live."""
 
     dont_care = 0
 
     def __init__(self, choices):
         self.ranges = []
-        for (share, evm), measured in choices:
-            if measured:
-                self.ranges.append((share_range(share), share_range(evm)))
-            else:
+        for measured in choices:
+            if measured is None:
                 self.ranges.append(((0, 0), (0, 0)))
+            else:
+                self.ranges.append((share_range(measured[0]), share_range(measured[1])))
 
     @property
     def values(self):
@@ -979,14 +979,14 @@ class ControlModel:
     def expect_share(self, carrier, samples):
         choices = set()
         for sample in samples:
-            current = ((0.0, 0.0), False)
+            current = None
             for first, last, shares in self.share_events:
                 if last <= sample:
-                    current = (shares[carrier], True)
+                    current = shares[carrier]
                 elif first <= sample:
-                    choices.add((shares[carrier], True))
+                    choices.add(shares[carrier])
             choices.add(current)
-        return ShareExpect(sorted(choices))
+        return ShareExpect(sorted(choices, key=lambda choice: (choice is not None, choice)))
 
     def expect_capture(self, memory, index):
         sizes = {0: self.params.capture + CAPTURE_HISTORY,

@@ -925,7 +925,7 @@ def test_silent_carrier_is_left_out():
     sums = [(floor // 16, 0), (floor // 16 - 1, 5)]
     decision = fairshare.decide(carriers, [8192, 8192], sums, settings)
     assert decision.live == [True, False] and decision.silent == [False, True]
-    assert decision.share[1] == (0.0, 0.0)
+    assert decision.share[1] is None
     # The silent carrier keeps its weight, the live one steps up, and both are normalized.
     assert decision.weights == [8192 * 264 * 16384 // (8192 * 264 + 8192 * 256),
                                 8192 * 256 * 16384 // (8192 * 264 + 8192 * 256)]
