@@ -147,9 +147,10 @@ def accumulate(acc_i, acc_q, peaks, pulses, sign=1):
                                              + ROUND_Q14) >> 14)
 
 
-def same_pulses(first, second):
-    for version in set(first) | set(second):
-        one, other = first.get(version), second.get(version)
+def compatible_pulses(first, second):
+    """True when every version held by both has the same taps."""
+    for version in set(first) & set(second):
+        one, other = first[version], second[version]
         if (one is None) != (other is None):
             return False
         if one is not None and not all(np.array_equal(a, b) for a, b in zip(one, other)):
@@ -202,7 +203,9 @@ def run_pass(in_i, in_q, valid, contexts, pulses, start=0, base=None):
     }
     peaks = _join(earlier, fresh)
 
-    if base is None or not same_pulses(pulses, base.pulses):
+    # Peaks kept from base keep their contribution, so only the versions both
+    # use must agree. Taken away and added peaks use their own pulse sets.
+    if base is None or not compatible_pulses(pulses, base.pulses):
         removed_i = np.zeros(count, dtype=np.int64)
         removed_q = np.zeros(count, dtype=np.int64)
         accumulate(removed_i, removed_q, _select(peaks, peaks["served"]), pulses)

@@ -902,12 +902,11 @@ class ControlModel:
     # -------------------------------------------------------------------------
     def frame_contexts_at(self, frame):
         """Context loaded at one frame start, from a table kept until the states change."""
-        key = (self.state_serial, frame)
-        if self.context_cache is None or self.context_cache[0] != self.state_serial \
-                or self.context_cache[1] < frame + 1:
-            length = max(frame + 1, 2 * (self.context_cache[1] if self.context_cache else 0))
+        cache = self.context_cache
+        if cache is None or cache[0] != self.state_serial or cache[1] <= frame:
+            length = max(frame + 1, self.last_edge + 2)
             table = self.frame_contexts(length)
-            self.context_cache = (key[0], length, table, [entry[0] for entry in table])
+            self.context_cache = (self.state_serial, length, table, [entry[0] for entry in table])
         _, _, table, starts = self.context_cache
         return table[bisect.bisect_right(starts, frame) - 1]
 

@@ -1107,6 +1107,17 @@ def test_every_update_is_judged_by_a_frame_under_the_one_before(fair_share_run):
                for earlier, update in zip(control.updates, control.updates[1:]))
 
 
+def test_replayed_passes_match_a_fresh_run(fair_share_run):
+    segment = fair_share_run.segment
+    first = run_pass(segment.in_i, segment.in_q, segment.valid, fair_share_run.contexts,
+                     fair_share_run.pulses)
+    second = run_pass(first.out_i, first.out_q, segment.valid, fair_share_run.contexts,
+                      fair_share_run.pulses)
+    assert np.array_equal(second.out_i, fair_share_run.pass2.out_i)
+    assert np.array_equal(second.out_q, fair_share_run.pass2.out_q)
+    assert np.array_equal(first.peaks["generator"], fair_share_run.pass1.peaks["generator"])
+
+
 def test_updates_change_threshold_and_bank_in_the_contexts(fair_share_run):
     table = fair_share_run.table
     by_frame = {entry[0]: entry for entry in table}
