@@ -14,7 +14,9 @@ from scipy import signal as scipy_signal
 from actuator import basis_terms, identity_set, volterra
 from cfr import Contexts, run_pass
 from fixedpoint import cordic_vector
-from pulse import COS_TABLE, SIN_TABLE, carrier_weights, composite_pulse, full_pulse
+from pulse import (
+    COS_TABLE, SIN_TABLE, SYMBOL_RATES_MSPS, carrier_weights, composite_pulse, full_pulse,
+)
 from chain import Evaluation
 from registers import ControlModel, Params
 from tracefile import ApbRecord
@@ -1237,3 +1239,76 @@ def test_float_reference_finds_a_wrong_pulse():
     wrong, _, _ = cfr_float.float_cfr(signal, valid, 11264.0, 4,
                                       cfr_float.float_pulse(carriers, weights[::-1]))
     assert 10 * np.log10(np.mean(np.abs(right - wrong) ** 2) / np.mean(np.abs(signal) ** 2)) > -60
+
+
+# -----------------------------------------------------------------------------
+# Share estimate against a matched-filter EVM
+# -----------------------------------------------------------------------------
+def root_raised_cosine(samples_per_symbol, span=12, rolloff=0.1):
+    reach = span * samples_per_symbol
+    time = np.arange(-reach, reach + 1) / samples_per_symbol
+    response = np.empty(len(time))
+    for index, value in enumerate(time):
+        if abs(value) < 1e-12:
+            response[index] = 1 - rolloff + 4 * rolloff / np.pi
+        elif abs(abs(value) - 1 / (4 * rolloff)) < 1e-9:
+            response[index] = rolloff / np.sqrt(2) * (
+                (1 + 2 / np.pi) * np.sin(np.pi / (4 * rolloff))
+                + (1 - 2 / np.pi) * np.cos(np.pi / (4 * rolloff)))
+        else:
+            response[index] = ((np.sin(np.pi * value * (1 - rolloff))
+                                + 4 * rolloff * value * np.cos(np.pi * value * (1 + rolloff)))
+                               / (np.pi * value * (1 - (4 * rolloff * value) ** 2)))
+    return response / np.sqrt(np.sum(response ** 2))
+
+
+def shaped_symbols(rng, count, pulse_class, levels):
+    samples_per_symbol = 480 / SYMBOL_RATES_MSPS[pulse_class]
+    symbols = int(count / samples_per_symbol) + 40
+    values = rng.choice(levels, symbols) + 1j * rng.choice(levels, symbols)
+    impulses = np.zeros(int(symbols * samples_per_symbol) + 1, dtype=np.complex128)
+    impulses[(np.arange(symbols) * samples_per_symbol).astype(int)] = values
+    response = root_raised_cosine(samples_per_symbol)
+    shaped = np.convolve(impulses, response)[len(response) // 2:len(response) // 2 + count]
+    return shaped / np.sqrt(np.mean(np.abs(shaped) ** 2)), response
+
+
+@pytest.mark.parametrize("classes", [(0, 2), (1, 3)])
+def test_corrected_share_tracks_a_matched_filter_evm(classes):
+    count = 1 << 16
+    rng = np.random.default_rng(70 + classes[0])
+    words = (0x0C000000, 0xF0000000)
+    time = np.arange(count)
+    total = np.zeros(count, dtype=np.complex128)
+    filters = []
+    for word, pulse_class, levels in zip(words, classes, ([-1, 1], [-3, -1, 1, 3])):
+        shaped, response = shaped_symbols(rng, count, pulse_class, levels)
+        frequency = (word - (word >> 31 << 32)) / 2.0 ** 32
+        total += shaped * np.exp(2j * np.pi * frequency * time)
+        filters.append((response, frequency))
+    total *= 4000.0 / np.sqrt(np.mean(np.abs(total) ** 2))
+    x_i = np.clip(np.round(total.real), -32768, 32767).astype(np.int64)
+    x_q = np.clip(np.round(total.imag), -32768, 32767).astype(np.int64)
+    carriers = [(True, word, pulse_class, 3000) for word, pulse_class in zip(words, classes)]
+    weights = fairshare.commit_weights(carriers, [False, False], [0, 0])
+    taps_i, taps_q, _ = composite_pulse(carriers, weights)
+    pulses = {1: full_pulse(taps_i, taps_q)}
+    valid = np.ones(count, dtype=bool)
+    contexts = contexts_for(count, True, 8400, 4)
+    first = run_pass(x_i, x_q, valid, contexts, pulses)
+    second = run_pass(first.out_i, first.out_q, valid, contexts, pulses)
+    removed_i = x_i - second.out_i
+    removed_q = x_q - second.out_q
+    sums = fairshare.measure_frame(x_i, x_q, removed_i, removed_q, carriers)
+    signal = x_i + 1j * x_q
+    removed = removed_i + 1j * removed_q
+    inside = slice(2000, count - 2000)
+    for (response, frequency), (signal_sum, noise_sum), pulse_class in zip(filters, sums, classes):
+        estimate = 10 * np.log10(noise_sum * float(fairshare.KC[pulse_class]) / signal_sum)
+        mixer = np.exp(-2j * np.pi * frequency * time)
+        matched_signal = np.convolve(signal * mixer, response, "same")[inside]
+        matched_noise = np.convolve(removed * mixer, response, "same")[inside]
+        matched = 10 * np.log10(np.mean(np.abs(matched_noise) ** 2)
+                                / np.mean(np.abs(matched_signal) ** 2))
+        assert noise_sum > 0
+        assert abs(estimate - matched) < 0.5
