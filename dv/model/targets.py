@@ -4,6 +4,7 @@
 
 import numpy as np
 
+import fairshare
 import measure
 from chain import DAC_DELAY
 
@@ -64,6 +65,12 @@ class Window:
         return segment.plant[keep]
 
     def metric(self, name):
+        if name not in self.values and fairshare.handles(name):
+            try:
+                self.values[name] = self.figures.metric(name)
+            except fairshare.Unavailable as error:
+                raise Unavailable(str(error)) from None
+            self.notes[name] = self.figures.notes.get(name, "")
         if name not in self.values:
             if name not in UNITS:
                 raise Unavailable("unknown metric %s" % name)
@@ -127,7 +134,8 @@ class Window:
 
 
 def show(value, name):
-    return "n/a" if value is None else "%.2f %s" % (value, UNITS[name])
+    units = UNITS.get(name) or fairshare.unit(name)
+    return "n/a" if value is None else "%.2f %s" % (value, units)
 
 
 def check_windows(segment, params, evaluation):
@@ -142,9 +150,11 @@ def check_windows(segment, params, evaluation):
     windows = {}
     for window in segment.windows:
         windows[window.name] = Window(window, segment, evaluation, carriers)
+    for window in windows.values():
+        window.figures = fairshare.Figures(window, params, windows)
     for name, window in windows.items():
         shown = []
-        for metric in UNITS:
+        for metric in list(UNITS) + fairshare.metric_names(params, window):
             try:
                 value = window.metric(metric)
             except Unavailable:

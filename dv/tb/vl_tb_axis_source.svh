@@ -30,6 +30,11 @@ class vl_axis_source;
 
   int                accepted;
 
+  // A stream feed replaces the looped samples with fresh blocks
+  vl_stream          feed;
+  int                feed_block = 1024;
+  int                feed_base;
+
   function new(virtual vl_axis_if vif, vl_rng rng);
     this.vif = vif;
     this.rng = rng;
@@ -38,6 +43,15 @@ class vl_axis_source;
   function void load(ref shortint i[], ref shortint q[]);
     stream_i = i;
     stream_q = q;
+    position = 0;
+  endfunction
+
+  function void attach(vl_stream stream, int block);
+    feed = stream;
+    feed_block = block;
+    feed_base = 0;
+    stream_i.delete();
+    stream_q.delete();
     position = 0;
   endfunction
 
@@ -58,9 +72,18 @@ class vl_axis_source;
     int phase;
     first_peak = 1'b0;
     last_peak = 1'b0;
+    if (feed != null && position - feed_base >= stream_i.size()) begin
+      feed_base += stream_i.size();
+      feed.next_block(feed_block, stream_i, stream_q);
+    end
     if (stream_i.size() == 0) return '0;
-    i = stream_i[position%stream_i.size()];
-    q = stream_q[position%stream_i.size()];
+    if (feed != null) begin
+      i = stream_i[position-feed_base];
+      q = stream_q[position-feed_base];
+    end else begin
+      i = stream_i[position%stream_i.size()];
+      q = stream_q[position%stream_i.size()];
+    end
     if (cluster_mode) begin
       phase = cluster_index % cluster_period;
       if (phase < cluster_peaks * cluster_spacing && phase % cluster_spacing == 0) begin

@@ -152,3 +152,168 @@ class vl_modulator;
     end
   endfunction
 endclass
+
+// ----------------------------------------------------------------------------
+// Streaming modulator
+// ----------------------------------------------------------------------------
+localparam int STREAM_HISTORY = 64;    // symbols kept per carrier, a power of two
+
+// Fresh symbols for every sample, in blocks of any length, with no period.
+// Carrier and total gains come from the pulse energy rather than from a
+// measured block, so that every block has the same scale.
+class vl_stream;
+  vl_carrier carriers[$];
+  vl_rng     rng;
+  real       pulse[NUM_CLASSES][];
+  real       rms;
+  longint    produced;
+
+  real       carrier_gain[$];
+  real       total_gain;
+  real       turns[$];
+  real       cycles[$];
+  real       symbol_i[$][STREAM_HISTORY];
+  real       symbol_q[$][STREAM_HISTORY];
+  longint    next_symbol[$];
+
+  // scheduled changes, applied from sample change_at on
+  int        change_carrier[$];
+  longint    change_at[$];
+  real       change_mhz[$];
+  real       change_level[$];
+
+  function new(vl_rng rng, real rms);
+    this.rng = rng;
+    this.rms = rms;
+    for (int k = 0; k < NUM_CLASSES; k++) build_pulse(k);
+  endfunction
+
+  function void build_pulse(int pulse_class);
+    int halves = halves_per_symbol(pulse_class);
+    int reach = RRC_SPAN * halves;
+    pulse[pulse_class] = new[2 * reach + 1];
+    for (int d = -reach; d <= reach; d++)
+      pulse[pulse_class][d+reach] = rrc_value(real'(d) / real'(halves));
+  endfunction
+
+  // Mean power of a unit-power symbol stream through the pulse
+  function real shaped_power(int pulse_class);
+    int  halves = halves_per_symbol(pulse_class);
+    int  reach = RRC_SPAN * halves;
+    real sum = 0.0;
+    for (int n = 0; n < halves; n++) begin
+      for (int k = -2 * RRC_SPAN - 2; k <= 2 * RRC_SPAN + 2; k++) begin
+        int offset = 2 * n - k * halves;
+        if (offset >= -reach && offset <= reach)
+          sum += pulse[pulse_class][offset+reach] * pulse[pulse_class][offset+reach];
+      end
+    end
+    return sum / real'(halves);
+  endfunction
+
+  // The level of a silent carrier is zero, and its symbols are still drawn
+  function void add(vl_carrier carrier);
+    real unused_i[STREAM_HISTORY];
+    real unused_q[STREAM_HISTORY];
+    carriers.push_back(carrier);
+    carrier_gain.push_back(1.0 / $sqrt(shaped_power(carrier.pulse_class)));
+    turns.push_back(rng.uniform());
+    cycles.push_back(real'($signed(freq_word(carrier.mhz))) / 4294967296.0);
+    symbol_i.push_back(unused_i);
+    symbol_q.push_back(unused_q);
+    next_symbol.push_back(-2 * RRC_SPAN - 2);
+    update_total();
+  endfunction
+
+  // The total scale is fixed by the nominal levels given before the first
+  // block, so that a carrier switched on or off later does not move the others
+  function void update_total();
+    real power = 0.0;
+    if (produced != 0) return;
+    foreach (carriers[c]) power += carriers[c].level * carriers[c].level;
+    total_gain = rms * 32768.0 / $sqrt(power + 1.0e-30);
+  endfunction
+
+  function void set_nominal(real nominal_power);
+    total_gain = rms * 32768.0 / $sqrt(nominal_power);
+  endfunction
+
+  function void schedule(int carrier, longint at, real mhz, real level);
+    change_carrier.push_back(carrier);
+    change_at.push_back(at);
+    change_mhz.push_back(mhz);
+    change_level.push_back(level);
+  endfunction
+
+  function void apply_changes(longint n);
+    for (int index = 0; index < change_at.size(); index++) begin
+      if (change_at[index] != n) continue;
+      carriers[change_carrier[index]].mhz = change_mhz[index];
+      carriers[change_carrier[index]].level = change_level[index];
+      cycles[change_carrier[index]] =
+          real'($signed(freq_word(change_mhz[index]))) / 4294967296.0;
+    end
+  endfunction
+
+  function void draw_symbols(int c, longint last);
+    real re;
+    real im;
+    while (next_symbol[c] <= last) begin
+      symbol(carriers[c].qam16, re, im);
+      symbol_i[c][int'(next_symbol[c] & (STREAM_HISTORY - 1))] = re;
+      symbol_q[c][int'(next_symbol[c] & (STREAM_HISTORY - 1))] = im;
+      next_symbol[c]++;
+    end
+  endfunction
+
+  function void symbol(bit qam16, output real re, output real im);
+    if (qam16) begin
+      re = real'(2 * rng.below(4) - 3) / $sqrt(10.0);
+      im = real'(2 * rng.below(4) - 3) / $sqrt(10.0);
+    end else begin
+      re = (rng.below(2) != 0 ? 1.0 : -1.0) / $sqrt(2.0);
+      im = (rng.below(2) != 0 ? 1.0 : -1.0) / $sqrt(2.0);
+    end
+  endfunction
+
+  // Symbol k is centred on half sample k * halves
+  function void next_block(int length, ref shortint out_i[], ref shortint out_q[]);
+    out_i = new[length];
+    out_q = new[length];
+    for (int index = 0; index < length; index++) begin
+      longint n = produced + index;
+      real    sum_i = 0.0;
+      real    sum_q = 0.0;
+      apply_changes(n);
+      foreach (carriers[c]) begin
+        int     halves = halves_per_symbol(carriers[c].pulse_class);
+        int     reach = RRC_SPAN * halves;
+        longint first = (2 * n - reach) / halves - 1;
+        longint last = (2 * n + reach) / halves;
+        real    base_i = 0.0;
+        real    base_q = 0.0;
+        real    angle;
+        real    gain;
+        draw_symbols(c, last);
+        for (longint k = first; k <= last; k++) begin
+          int  offset = int'(2 * n - k * halves);
+          int  slot = int'(k & (STREAM_HISTORY - 1));
+          real tap;
+          if (offset < -reach || offset > reach) continue;
+          tap = pulse[carriers[c].pulse_class][offset+reach];
+          base_i += tap * symbol_i[c][slot];
+          base_q += tap * symbol_q[c][slot];
+        end
+        angle = 2.0 * PI * turns[c];
+        gain = carriers[c].level * carrier_gain[c];
+        sum_i += gain * (base_i * $cos(angle) - base_q * $sin(angle));
+        sum_q += gain * (base_i * $sin(angle) + base_q * $cos(angle));
+        turns[c] += cycles[c];
+        turns[c] -= $floor(turns[c]);
+      end
+      out_i[index] = saturate16(round_real(total_gain * sum_i));
+      out_q[index] = saturate16(round_real(total_gain * sum_q));
+    end
+    produced += length;
+  endfunction
+endclass

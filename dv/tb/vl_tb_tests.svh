@@ -1438,6 +1438,7 @@ class vl_tests extends vl_env;
   endtask
 
   `include "vl_tb_adapt_tests.svh"
+  `include "vl_tb_fsc_tests.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1475,6 +1476,14 @@ class vl_tests extends vl_env;
       "adapt_reject": test_adapt_reject();
       "adapt_power": test_adapt_power();
       "adapt_halve": test_adapt_halve();
+      "fsc_share":   test_fsc_share();
+      "fsc_enable":  test_fsc_enable();
+      "fsc_silent":  test_fsc_silent();
+      "fsc_cluster": test_fsc_cluster();
+      "fsc_update_once": test_fsc_update_once();
+      "fsc_retune":  test_fsc_retune();
+      "fsc_build":   test_fsc_build();
+      "fsc_papr":    test_fsc_papr();
       default:       end_test({"unknown test ", test_name});
     endcase
   endtask

@@ -1,0 +1,937 @@
+// ============================================================================
+// vl_tb_fsc_tests.svh : fair-share controller tests, part of class vl_tests
+// ============================================================================
+
+  // ==========================================================================
+  // Fair sharing: constants
+  // ==========================================================================
+  localparam int  FSC_FRAME_LOG2    = 12;
+  localparam int  FSC_LONG_LOG2     = 13;
+  localparam int  FSC_BLOCK         = 1024;     // stream samples generated at a time
+  localparam int  FSC_DECIDE        = 2048;     // frame start to decision edge
+  localparam int  FSC_SETTLE        = 640;      // frame slots left out of the sums
+  localparam int  FSC_POLL          = 48;       // slots between polls
+  localparam int  FSC_WEIGHT_ONE    = 16384;
+  localparam int  FSC_STEP          = 8;        // WEIGHT_STEP, Q0.8
+  localparam int  FSC_FLOOR         = 256;      // SIGNAL_FLOOR
+  localparam int  FSC_SHARE_ONE     = 65536;
+  localparam int  FSC_SHARE_LSB     = 2;        // SHARE error allowed against exact values
+  localparam int  FSC_SETTLED       = 6;        // used frames judged at the end of a run
+  localparam real FSC_SHARE_DB      = 1.0;      // EVM against its share, requirement
+  localparam real FSC_TRACK_DB      = 0.5;      // SHARE against the matched filter
+  localparam real FSC_PAPR_DB       = 7.0;
+  localparam real FSC_OOB_DBC       = -60.0;
+  localparam real FSC_SHIFT_DB      = 1.0;      // other carriers across a retune
+  localparam int  FSC_CCDF_MIN      = 1000000;  // samples for the 1e-4 point of the long run
+  localparam real FSC_CCDF_SIGMA    = 2.0;      // allowance of the shortened run
+  localparam int  FSC_TAIL          = 128;      // a pulse reaches this far from its peak
+  localparam int  FSC_OOB_SLOTS     = 16384;    // four Welch segments
+
+  // Eight carriers of two widths, QPSK and 16-QAM, budgets from 3 % to 8 %
+  localparam real FSC_MHZ[8]        = '{-52.0, -38.0, -22.0, -2.0, 12.0, 29.0, 46.0, 60.0};
+  localparam int  FSC_CLASS[8]      = '{1, 1, 2, 1, 1, 2, 1, 1};
+  localparam bit  FSC_QAM16[8]      = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1};
+  localparam int  FSC_BUDGET[8]     = '{1966, 5243, 2621, 3932, 3277, 4588, 2294, 3932};
+
+  // ==========================================================================
+  // Fair sharing: state seen over APB
+  // ==========================================================================
+  vl_stream  fsc_stream;
+  vl_carrier fsc_carrier[$];
+  int        fsc_weight[MAX_CARRIERS];
+  bit        fsc_in_force[MAX_CARRIERS];
+  int        fsc_frame_length;
+  int        fsc_thresh;
+  int        fsc_thr_step;
+  int        fsc_thr_max;
+
+  // watch of STATE, CFR_EFF and WEIGHT
+  bit [31:0] fsc_state;
+  bit [31:0] fsc_eff;
+  int        fsc_poll_first = -1;
+  int        fsc_poll_last = -1;
+  int        fsc_decisions;
+  int        fsc_applies;
+  int        fsc_last_decision = -1;
+  int        fsc_last_apply = -1;
+  int        fsc_raises;
+  int        fsc_frame_records;
+  bit        fsc_record_frames;
+  bit        fsc_watching;
+
+  // SHARE of each used frame, in order
+  int        fsc_share_frame[$];
+  bit [31:0] fsc_share_value[$][MAX_CARRIERS];
+
+  // ==========================================================================
+  // Setup
+  // ==========================================================================
+  function int fsc_carriers();
+    return (num_carriers < fsc_carrier.size()) ? num_carriers : fsc_carrier.size();
+  endfunction
+
+  function real fsc_rate_mhz(int pulse_class);
+    return 4.8 * real'(1 << pulse_class);
+  endfunction
+
+  // Carriers join the stream and the trace layout. A carrier with no budget
+  // record is left out of the share figures of the check.
+  function void fsc_add(real mhz, int pulse_class, bit qam16, int budget, real level = 1.0,
+                        bit in_share = 1'b1);
+    vl_carrier carrier = new(mhz, pulse_class, qam16, budget);
+    int        index = fsc_carrier.size();
+    carrier.level = level;
+    fsc_carrier.push_back(carrier);
+    fsc_stream.add(carrier);
+    trace.param($sformatf("carrier_%0d", index), $sformatf("%0.3f %0.3f", mhz,
+                                                            fsc_rate_mhz(pulse_class)));
+    if (in_share) trace.param_int($sformatf("budget_%0d", index), budget);
+  endfunction
+
+  function void fsc_add_standard(int count, real rms);
+    fsc_stream = new(stimulus_rng, rms);
+    for (int c = 0; c < count && c < 8; c++)
+      fsc_add(FSC_MHZ[c], FSC_CLASS[c], FSC_QAM16[c], FSC_BUDGET[c]);
+  endfunction
+
+  task fsc_start(int slots);
+    source.attach(fsc_stream, FSC_BLOCK);
+    long_run = 1'b1;
+    for (int c = 0; c < MAX_CARRIERS; c++) begin
+      fsc_weight[c] = 0;
+      fsc_in_force[c] = 1'b0;
+    end
+    start_test(slots);
+  endtask
+
+  task fsc_configure(int log2_frame, int thresh, int window, int weight_step, int thr_step,
+                     int thr_max, int floor_level = FSC_FLOOR);
+    fsc_frame_length = 1 << log2_frame;
+    fsc_thresh = thresh;
+    fsc_thr_step = thr_step;
+    fsc_thr_max = thr_max;
+    reg_write(REG_FRAME, 32'(log2_frame));
+    cfr_cfg = {12'h0, 4'(window), 16'(thresh)};
+    reg_write(REG_CFR_CFG, cfr_cfg);
+    reg_write(REG_FSC_CFG, {16'(floor_level), 8'h0, 8'(weight_step)});
+    reg_write(REG_FSC_THR, {16'(thr_max), 16'(thr_step)});
+    write_ctrl_bit(CTRL_CFR_EN, 1'b1);
+  endtask
+
+  task fsc_write_carrier(int c, bit enable);
+    write_carrier(c, fsc_carrier[c], enable);
+  endtask
+
+  function int fsc_next_frame(int edge_num);
+    return (edge_num / fsc_frame_length + 1) * fsc_frame_length;
+  endfunction
+
+  // Wait until the given number of slots after a frame start
+  task fsc_wait_offset(int offset);
+    while (edge_now() % fsc_frame_length != offset) @(posedge sys.clk);
+  endtask
+
+  // ==========================================================================
+  // Weights at a commit
+  // ==========================================================================
+  // Normalization of the interface specification, section 5.1
+  function void fsc_normalize(longint value[MAX_CARRIERS], output int weight[MAX_CARRIERS]);
+    longint total = 0;
+    for (int c = 0; c < MAX_CARRIERS; c++) total += value[c];
+    for (int c = 0; c < MAX_CARRIERS; c++)
+      weight[c] = (total == 0) ? 0 : int'((value[c] * FSC_WEIGHT_ONE) / total);
+  endfunction
+
+  function void fsc_commit_weights(output int weight[MAX_CARRIERS]);
+    longint value[MAX_CARRIERS];
+    longint budget_sum = 0;
+    for (int c = 0; c < num_carriers; c++) if (sh_cfg[c][0]) budget_sum += sh_budget[c][15:0];
+    for (int c = 0; c < MAX_CARRIERS; c++) begin
+      value[c] = 0;
+      if (c >= num_carriers || !sh_cfg[c][0]) continue;
+      if (fsc_in_force[c]) value[c] = fsc_weight[c];
+      else if (budget_sum != 0) value[c] = (longint'(sh_budget[c][15:0]) * FSC_WEIGHT_ONE) / budget_sum;
+    end
+    fsc_normalize(value, weight);
+  endfunction
+
+  task fsc_read_weights(output int weight[MAX_CARRIERS]);
+    bit [31:0] data;
+    for (int c = 0; c < MAX_CARRIERS; c++) weight[c] = 0;
+    for (int c = 0; c < num_carriers; c++) begin
+      reg_read(carrier_addr(c, CAR_WEIGHT), data);
+      weight[c] = int'(data[15:0]);
+    end
+  endtask
+
+  // ==========================================================================
+  // Carrier commit with the controller running
+  // ==========================================================================
+  // The command is given early in a frame, when no update can apply before the
+  // next frame start, so that the weights read after it are those in force.
+  // It then applies at the next frame start unless the pulse takes longer than
+  // the specification allows. A decided update is discarded by the command.
+  task fsc_commit(output int frame_start, input bit expect_discard = 1'b0);
+    int        command_edge;
+    int        apply_edge = -1;
+    int        expected[MAX_CARRIERS];
+    int        seen[MAX_CARRIERS];
+    bit        new_valid = any_carrier_enabled();
+    bit        old_bank;
+    bit        pend_before;
+    bit [31:0] state;
+    bit [31:0] eff;
+
+    reg_read(REG_STATE, state);
+    pend_before = state[STATE_UPDATE_PEND];
+    reg_read(REG_CFR_EFF, eff);
+    old_bank = eff[EFF_BANK];
+    if (expect_discard && !pend_before)
+      tb_error($sformatf("edge %0d: no update pending before the commit", master.done_edge));
+
+    reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
+    command_edge = master.done_edge;
+    commit_pending = 1'b1;
+    if (new_valid) monitor.exact_close(command_edge - FSC_TAIL);
+    fsc_read_weights(fsc_weight);
+    fsc_commit_weights(expected);
+    tb_note($sformatf("commit issued at edge %0d, UPDATE_PEND %0d before it", command_edge,
+                      pend_before));
+
+    while (apply_edge < 0) begin
+      reg_read(REG_STATE, state);
+      if (master.aborted) return;
+      if (state[STATE_COMMIT_PEND] && state[STATE_UPDATE_PEND])
+        tb_error($sformatf("edge %0d: UPDATE_PEND set while a commit is pending",
+                           master.done_edge));
+      if (!state[STATE_COMMIT_PEND]) apply_edge = master.done_edge;
+      else if (master.done_edge > command_edge + COMMIT_READY_SLOTS + 2 * fsc_frame_length) begin
+        tb_error($sformatf("commit issued at edge %0d not applied by edge %0d", command_edge,
+                           master.done_edge));
+        return;
+      end else run_slots(test_rng.range(8, 24));
+    end
+    frame_start = (apply_edge / fsc_frame_length) * fsc_frame_length;
+    commit_pending = 1'b0;
+    if (frame_start != fsc_next_frame(command_edge))
+      tb_error($sformatf("commit issued at edge %0d applied at frame start %0d, expected %0d",
+                         command_edge, frame_start, fsc_next_frame(command_edge)));
+    if (pend_before) cover_hit("commit discards a pending update");
+    tb_note($sformatf("commit applied at frame start %0d", frame_start));
+
+    // registers, weights and bank in force
+    reg_check(REG_STATUS, 32'h1 << ST_COMMIT_DONE, 32'h1 << ST_COMMIT_DONE, "COMMIT_DONE");
+    reg_write(REG_STATUS, 32'h1 << ST_COMMIT_DONE);
+    fsc_read_weights(seen);
+    for (int c = 0; c < num_carriers; c++) begin
+      reg_check(carrier_addr(c, CAR_ACT_FREQ), sh_freq[c], '1, "ACT_FREQ");
+      reg_check(carrier_addr(c, CAR_ACT_CFG), sh_cfg[c], '1, "ACT_CFG");
+      reg_check(carrier_addr(c, CAR_ACT_BUDGET), sh_budget[c], '1, "ACT_BUDGET");
+      if (seen[c] != expected[c])
+        tb_error($sformatf("carrier %0d WEIGHT %0d after the commit, expected %0d (was %0d, %s)",
+                           c, seen[c], expected[c], fsc_weight[c],
+                           !sh_cfg[c][0] ? "disabled" :
+                           fsc_in_force[c] ? "kept" : "seeded"));
+      else if (sh_cfg[c][0] && !fsc_in_force[c]) cover_hit("weight seeded at a commit");
+      else if (sh_cfg[c][0]) cover_hit("weight kept at a commit");
+      fsc_in_force[c] = sh_cfg[c][0];
+      fsc_weight[c] = seen[c];
+    end
+    reg_read(REG_CFR_EFF, eff);
+    if (eff[EFF_BANK] == old_bank)
+      tb_error($sformatf("pulse bank %0d still in force after the commit", old_bank));
+    if (eff[EFF_VALID] != new_valid || eff[EFF_ACTIVE] != new_valid)
+      tb_error($sformatf("CFR_EFF %08x after a commit with %0s carrier enabled", eff,
+                         new_valid ? "a" : "no"));
+    fsc_check_threshold(eff, "after the commit");
+    pulse_bank = eff[EFF_BANK];
+    pulse_valid = new_valid;
+    reg_read(REG_STATE, state);
+    if (state[STATE_PULSE_VALID] != new_valid || state[STATE_PULSE_BANK] != eff[EFF_BANK])
+      tb_error($sformatf("STATE %08x disagrees with CFR_EFF %08x after the commit", state, eff));
+    if (state[STATE_UPDATE_PEND])
+      tb_error($sformatf("edge %0d: UPDATE_PEND set right after the commit applied",
+                         master.done_edge));
+    if (!new_valid) monitor.exact_open(frame_start + FSC_TAIL);
+    fsc_eff = eff;
+    fsc_state = state;
+    fsc_last_apply = frame_start;
+    fsc_poll_first = edge_now();
+    fsc_poll_last = edge_now();
+  endtask
+
+  // The threshold in force is THRESH plus a whole number of steps, at most THR_MAX
+  function void fsc_check_threshold(bit [31:0] eff, string when);
+    int in_force = int'(eff[15:0]);
+    int offset = in_force - fsc_thresh;
+    if (eff[19:16] != cfr_cfg[19:16])
+      tb_error($sformatf("CFR_EFF window %0d %s, expected %0d", eff[19:16], when, cfr_cfg[19:16]));
+    if (offset < 0 || (fsc_thr_step == 0 && offset != 0) ||
+        (fsc_thr_step != 0 && offset % fsc_thr_step != 0) || (offset > 0 && in_force > fsc_thr_max))
+      tb_error($sformatf("threshold in force %0d %s, THRESH %0d THR_STEP %0d THR_MAX %0d",
+                         in_force, when, fsc_thresh, fsc_thr_step, fsc_thr_max));
+  endfunction
+
+  // ==========================================================================
+  // Update watch
+  // ==========================================================================
+  // Every change seen between two polls belongs to the one frame start that
+  // lies between them, because polls are far closer than a frame.
+  function int fsc_frame_between(int from, int to, string what);
+    int frame = (to / fsc_frame_length) * fsc_frame_length;
+    if (frame <= from - 3) begin
+      tb_error($sformatf("%s between edges %0d and %0d, where no frame starts", what, from, to));
+      return -1;
+    end
+    return frame;
+  endfunction
+
+  function int fsc_decision_between(int from, int to);
+    int decision = ((to - FSC_DECIDE) / fsc_frame_length) * fsc_frame_length + FSC_DECIDE;
+    if (decision <= from - 3 || to < FSC_DECIDE) begin
+      tb_error($sformatf("UPDATE_PEND rose between edges %0d and %0d, away from a decision edge",
+                         from, to));
+      return -1;
+    end
+    return decision;
+  endfunction
+
+  // One poll: STATE, CFR_EFF and every WEIGHT
+  task fsc_poll();
+    bit [31:0] state;
+    bit [31:0] eff;
+    int        weight[MAX_CARRIERS];
+    int        first;
+    int        decision;
+    int        frame;
+    bit        flipped;
+    bit        moved = 1'b0;
+
+    first = edge_now();
+    reg_read(REG_STATE, state);
+    reg_read(REG_CFR_EFF, eff);
+    fsc_read_weights(weight);
+    if (master.aborted) return;
+
+    if (fsc_poll_last >= 0) begin
+      flipped = eff[EFF_BANK] != fsc_eff[EFF_BANK];
+      for (int c = 0; c < num_carriers; c++) if (weight[c] != fsc_weight[c]) moved = 1'b1;
+
+      // decision
+      if (state[STATE_UPDATE_PEND] && !fsc_state[STATE_UPDATE_PEND]) begin
+        decision = fsc_decision_between(fsc_poll_first, master.done_edge);
+        if (decision >= 0) fsc_decided(decision);
+      end
+
+      // apply at a frame start, together with the bank and the threshold
+      if (fsc_state[STATE_UPDATE_PEND] && !state[STATE_UPDATE_PEND] && !flipped)
+        tb_error($sformatf("edge %0d: UPDATE_PEND cleared with no pulse bank swap",
+                           master.done_edge));
+      if (flipped || moved || eff[15:0] != fsc_eff[15:0]) begin
+        frame = fsc_frame_between(fsc_poll_first, master.done_edge,
+                                  "weights, threshold or pulse bank changed");
+        if (!flipped)
+          tb_error($sformatf("frame start %0d: weights or threshold changed with no bank swap",
+                             frame));
+        else if (frame >= 0) fsc_applied(frame, weight, eff);
+      end
+      fsc_check_threshold(eff, $sformatf("at edge %0d", master.done_edge));
+    end
+    fsc_state = state;
+    fsc_eff = eff;
+    pulse_bank = eff[EFF_BANK];
+    for (int c = 0; c < MAX_CARRIERS; c++) fsc_weight[c] = weight[c];
+    fsc_poll_first = first;
+    fsc_poll_last = master.done_edge;
+  endtask
+
+  // The frame ending at the decision's frame start was used
+  task fsc_decided(int decision);
+    int frame = decision - FSC_DECIDE - fsc_frame_length;
+    fsc_decisions++;
+    if (fsc_last_apply >= 0 && frame < fsc_last_apply)
+      tb_error($sformatf({"update decided at edge %0d from frame %0d, which began before the ",
+                          "last update applied at frame start %0d"}, decision, frame,
+                         fsc_last_apply));
+    if (fsc_last_decision >= 0 && fsc_last_apply < fsc_last_decision)
+      tb_error($sformatf("update decided at edge %0d while the one decided at %0d was waiting",
+                         decision, fsc_last_decision));
+    fsc_last_decision = decision;
+    if (fsc_record_frames) fsc_record_share(frame);
+    cover_hit("weight update decided");
+  endtask
+
+  task fsc_applied(int frame, int weight[MAX_CARRIERS], bit [31:0] eff);
+    int  sum = 0;
+    int  live = 0;
+    bit  kept = 1'b1;
+    real ratio;
+    real widest = real'(256 + FSC_STEP) / real'(256 - FSC_STEP);
+    fsc_applies++;
+    if (fsc_last_decision < 0 || frame < fsc_last_decision - FSC_DECIDE + 2 * FSC_DECIDE)
+      tb_error($sformatf("update applied at frame start %0d, decision at edge %0d", frame,
+                         fsc_last_decision));
+    if (fsc_last_apply >= 0 && fsc_frame_length >= 2 * FSC_DECIDE &&
+        frame - fsc_last_apply < 2 * fsc_frame_length)
+      tb_error($sformatf("updates applied at frame starts %0d and %0d, less than two frames apart",
+                         fsc_last_apply, frame));
+    fsc_last_apply = frame;
+
+    // a raise keeps the weights, a step moves each by one factor at most
+    for (int c = 0; c < num_carriers; c++) begin
+      sum += weight[c];
+      if (weight[c] != 0) live++;
+      if (weight[c] != fsc_weight[c]) kept = 1'b0;
+      if ((weight[c] == 0) != (fsc_weight[c] == 0))
+        tb_error($sformatf("frame start %0d: carrier %0d weight %0d -> %0d by an update", frame, c,
+                           fsc_weight[c], weight[c]));
+      if (fsc_weight[c] >= 256 && weight[c] != 0) begin
+        ratio = real'(weight[c]) / real'(fsc_weight[c]);
+        if (ratio > widest * 1.01 || ratio < 0.99 / widest)
+          tb_error($sformatf("frame start %0d: carrier %0d weight %0d -> %0d in one step", frame,
+                             c, fsc_weight[c], weight[c]));
+      end
+    end
+    if (live != 0 && (sum > FSC_WEIGHT_ONE || sum <= FSC_WEIGHT_ONE - live))
+      tb_error($sformatf("frame start %0d: weights sum to %0d", frame, sum));
+    if (int'(eff[15:0]) > int'(fsc_eff[15:0])) begin
+      fsc_raises++;
+      cover_hit("threshold raised");
+      if (!kept) tb_error($sformatf("frame start %0d: threshold raised and weights moved", frame));
+      if (int'(eff[15:0]) - int'(fsc_eff[15:0]) != fsc_thr_step)
+        tb_error($sformatf("frame start %0d: threshold %0d -> %0d, THR_STEP %0d", frame,
+                           fsc_eff[15:0], eff[15:0], fsc_thr_step));
+    end else if (int'(eff[15:0]) < int'(fsc_eff[15:0])) cover_hit("threshold lowered");
+  endtask
+
+  // A window on the frame's counted slots, then the SHARE of every carrier
+  task fsc_record_share(int frame);
+    bit [31:0] share[MAX_CARRIERS];
+    trace_record($sformatf("M frame%0d %0d %0d", fsc_frame_records,
+                           frame + FSC_SETTLE + DAC_OFFSET, frame + fsc_frame_length - 1 + DAC_OFFSET));
+    fsc_frame_records++;
+    for (int c = 0; c < MAX_CARRIERS; c++) share[c] = '0;
+    for (int c = 0; c < fsc_carriers(); c++) reg_read(carrier_addr(c, CAR_SHARE), share[c]);
+    fsc_share_frame.push_back(frame);
+    fsc_share_value.push_back(share);
+  endtask
+
+  task fsc_watch(int until_edge);
+    while (edge_now() < until_edge && !finished) begin
+      fsc_poll();
+      run_slots(FSC_POLL);
+    end
+  endtask
+
+  // ==========================================================================
+  // SHARE figures
+  // ==========================================================================
+  function real fsc_share_evm(bit [31:0] share);
+    return real'(share[31:16]) / real'(FSC_SHARE_ONE);
+  endfunction
+
+  function real fsc_share_part(bit [31:0] share);
+    return real'(share[15:0]) / real'(FSC_SHARE_ONE);
+  endfunction
+
+  // EVM of each live carrier against the EVM its budget share gives, in dB,
+  // from one frame's SHARE values: with p the measured share and e the EVM,
+  // the share EVM of carrier c is B_c / sqrt(sum p_j * B_j^2 / e_j^2).
+  function real fsc_share_deviation(bit [31:0] share[MAX_CARRIERS], int carrier, bit live[]);
+    real allowance = 0.0;
+    real budget;
+    for (int c = 0; c < live.size(); c++) begin
+      if (!live[c]) continue;
+      budget = real'(sh_budget[c][15:0]) / 65536.0;
+      allowance += fsc_share_part(share[c]) * budget * budget /
+                   (fsc_share_evm(share[c]) * fsc_share_evm(share[c]));
+    end
+    budget = real'(sh_budget[carrier][15:0]) / 65536.0;
+    return 20.0 * $log10(fsc_share_evm(share[carrier]) * $sqrt(allowance) / budget);
+  endfunction
+
+  // Over the last used frames: shares that add up, every estimate within its
+  // budget, and each carrier's mean distance from its share within 1 dB
+  task fsc_check_shares(int frames, bit live[], string window);
+    int  count = fsc_share_value.size();
+    int  total;
+    real deviation[MAX_CARRIERS];
+    real evm_sum[MAX_CARRIERS];
+    real budget;
+    if (count < frames) begin
+      tb_error($sformatf("only %0d used frames seen, %0d needed", count, frames));
+      return;
+    end
+    for (int c = 0; c < MAX_CARRIERS; c++) begin
+      deviation[c] = 0.0;
+      evm_sum[c] = 0.0;
+    end
+    for (int index = count - frames; index < count; index++) begin
+      total = 0;
+      for (int c = 0; c < live.size(); c++) begin
+        if (!live[c]) begin
+          if (fsc_share_value[index][c] != 0)
+            tb_error($sformatf("frame %0d: SHARE of carrier %0d %08x, expected zero",
+                               fsc_share_frame[index], c, fsc_share_value[index][c]));
+          continue;
+        end
+        if (fsc_share_value[index][c][31:16] == 0 || fsc_share_value[index][c][15:0] == 0) begin
+          tb_error($sformatf("frame %0d: SHARE of live carrier %0d %08x",
+                             fsc_share_frame[index], c, fsc_share_value[index][c]));
+          return;
+        end
+        total += int'(fsc_share_value[index][c][15:0]);
+      end
+      if (total > FSC_SHARE_ONE + FSC_SHARE_LSB * live.size() ||
+          total < FSC_SHARE_ONE - (FSC_SHARE_LSB + 1) * live.size())
+        tb_error($sformatf("frame %0d: measured shares add up to %0d", fsc_share_frame[index],
+                           total));
+      for (int c = 0; c < live.size(); c++) begin
+        if (!live[c]) continue;
+        deviation[c] += fsc_share_deviation(fsc_share_value[index], c, live) / real'(frames);
+        evm_sum[c] += fsc_share_evm(fsc_share_value[index][c]) / real'(frames);
+      end
+    end
+    for (int c = 0; c < live.size(); c++) begin
+      if (!live[c]) continue;
+      budget = real'(sh_budget[c][15:0]) / 65536.0;
+      figure($sformatf("share carrier %0d", c),
+             $sformatf("estimated EVM %0.2f %% against budget %0.2f %%, %+0.2f dB from its share",
+                       100.0 * evm_sum[c], 100.0 * budget, deviation[c]));
+      if (evm_sum[c] > budget)
+        tb_error($sformatf("carrier %0d estimated EVM %0.2f %% above its budget %0.2f %%", c,
+                           100.0 * evm_sum[c], 100.0 * budget));
+      if (deviation[c] > FSC_SHARE_DB || deviation[c] < -FSC_SHARE_DB)
+        tb_error($sformatf("carrier %0d estimated EVM %+0.2f dB from its share", c,
+                           deviation[c]));
+    end
+
+    // the check measures the same frames with matched filters
+    for (int index = count - frames; index < count; index++) begin
+      for (int c = 0; c < live.size(); c++) begin
+        if (live[c])
+          trace_record($sformatf("T frame%0d share_track_%0d <= %0.1f",
+                                 fsc_frame_records - count + index, c, FSC_TRACK_DB));
+      end
+    end
+    if (window != "") begin
+      trace_record($sformatf("M %s %0d %0d", window,
+                             fsc_share_frame[count-frames] + FSC_SETTLE + DAC_OFFSET,
+                             fsc_share_frame[count-1] + fsc_frame_length - 1 + DAC_OFFSET));
+      for (int c = 0; c < live.size(); c++) begin
+        if (!live[c]) continue;
+        trace_record($sformatf("T %s cfr_evm_%0d <= %0.3f", window, c,
+                               100.0 * real'(sh_budget[c][15:0]) / 65536.0));
+        trace_record($sformatf("T %s cfr_share_%0d <= %0.1f", window, c, FSC_SHARE_DB));
+      end
+    end
+  endtask
+
+  function void fsc_live_all(output bit live[]);
+    live = new[fsc_carriers()];
+    foreach (live[c]) live[c] = 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // fsc_share: convergence of two carrier widths to their budget shares
+  // ==========================================================================
+  localparam int  SHARE_SLOTS       = 270000;
+  localparam real SHARE_RMS         = 0.2;
+  localparam int  SHARE_THRESH      = 12400;    // about 5.6 dB above the rms level
+  localparam int  SHARE_UPDATES     = 30;
+
+  task test_fsc_share();
+    int frame_start;
+    bit live[];
+    fsc_stream = new(stimulus_rng, SHARE_RMS);
+    fsc_add(-40.0, 1, 1'b0, 1966);
+    fsc_add(-12.0, 2, 1'b1, 5243);
+    fsc_add(15.0, 1, 1'b1, 3277);
+    fsc_add(42.0, 2, 1'b0, 2621);
+    fsc_start(SHARE_SLOTS);
+
+    fsc_configure(FSC_FRAME_LOG2, SHARE_THRESH, 4, FSC_STEP, 64, SHARE_THRESH + 4096);
+    for (int c = 0; c < fsc_carriers(); c++) fsc_write_carrier(c, 1'b1);
+    fsc_wait_offset(100);
+    fsc_commit(frame_start);
+    fsc_record_frames = 1'b1;
+    fsc_watch(SHARE_SLOTS - 2 * fsc_frame_length);
+    figure("fsc_share", $sformatf("%0d updates decided, %0d applied, %0d threshold raises",
+                                  fsc_decisions, fsc_applies, fsc_raises));
+    if (fsc_decisions < SHARE_UPDATES)
+      tb_error($sformatf("%0d updates decided, expected at least %0d", fsc_decisions,
+                         SHARE_UPDATES));
+    fsc_live_all(live);
+    fsc_check_shares(FSC_SETTLED, live, "settled");
+    run_until(SHARE_SLOTS);
+  endtask
+
+  // ==========================================================================
+  // fsc_enable: carriers enabled one by one from reset, then all disabled
+  // ==========================================================================
+  localparam int ENABLE_FRAMES = 3;             // frames between commits
+
+  task test_fsc_enable();
+    int frame_start;
+    int count;
+    int slots;
+    fsc_add_standard(MAX_CARRIERS, 0.18);
+    count = fsc_carriers();
+    slots = (count + 4) * (ENABLE_FRAMES + 1) * (1 << FSC_FRAME_LOG2) + 20000;
+    fsc_start(slots);
+    fsc_configure(FSC_FRAME_LOG2, 11000, 4, FSC_STEP, 64, 16000);
+    check_cfr_in_force("before any commit");
+
+    // one more carrier at each commit, each seeded from its budget
+    for (int c = 0; c < count; c++) begin
+      fsc_write_carrier(c, 1'b1);
+      fsc_wait_offset(100);
+      fsc_commit(frame_start);
+      run_slots(ENABLE_FRAMES * fsc_frame_length);
+      if (count == 1) begin
+        fsc_read_weights(fsc_weight);
+        if (fsc_weight[0] != FSC_WEIGHT_ONE)
+          tb_error($sformatf("single carrier weight %0d after updates, expected %0d",
+                             fsc_weight[0], FSC_WEIGHT_ONE));
+      end
+    end
+
+    // every carrier disabled: the bank is invalid and CFR passes the input
+    for (int c = 0; c < count; c++) fsc_write_carrier(c, 1'b0);
+    fsc_wait_offset(100);
+    fsc_commit(frame_start);
+    cover_hit("commit with no carrier enabled");
+    run_slots(ENABLE_FRAMES * fsc_frame_length);
+    reg_check(REG_STATE, 32'h0, (32'h1 << STATE_UPDATE_PEND) | (32'h1 << STATE_PULSE_VALID),
+              "STATE with every carrier disabled");
+    check_cfr_in_force("with every carrier disabled");
+
+    // enabled again after being disabled, seeded again
+    fsc_write_carrier(count - 1, 1'b1);
+    if (count > 1) fsc_write_carrier(0, 1'b1);
+    fsc_wait_offset(100);
+    fsc_commit(frame_start);
+    run_slots(ENABLE_FRAMES * fsc_frame_length);
+    min_exact_outputs = 2 * fsc_frame_length;
+  endtask
+
+  // ==========================================================================
+  // fsc_silent: an enabled carrier with no signal, which arrives later
+  // ==========================================================================
+  localparam int SILENT_SLOTS = 150000;
+  localparam int SILENT_ARRIVAL = 100000;
+
+  task test_fsc_silent();
+    int        frame_start;
+    int        arrival;
+    bit        live[];
+    bit [31:0] status;
+    bit [31:0] share;
+    fsc_stream = new(stimulus_rng, 0.2);
+    fsc_add(-30.0, 1, 1'b0, 2621);
+    fsc_add(0.0, 2, 1'b1, 4588);
+    fsc_add(30.0, 1, 1'b1, 3277, 0.0, 1'b0);
+    fsc_stream.set_nominal(3.0);
+    fsc_start(SILENT_SLOTS);
+    if (fsc_carriers() < 3) begin
+      end_test("fsc_silent needs three carriers");
+      return;
+    end
+
+    fsc_configure(FSC_FRAME_LOG2, 12000, 4, FSC_STEP, 64, 16000);
+    for (int c = 0; c < 3; c++) fsc_write_carrier(c, 1'b1);
+    fsc_wait_offset(100);
+    fsc_commit(frame_start);
+    fsc_record_frames = 1'b1;
+    arrival = fsc_next_frame(SILENT_ARRIVAL);
+    fsc_stream.schedule(2, arrival, fsc_carrier[2].mhz, 1.0);
+    fsc_watch(arrival);
+
+    // silent: flagged, no share, the threshold in force stays at THRESH
+    reg_read(REG_STATUS, status);
+    if (!status[ST_SILENT]) tb_error("STATUS.SILENT not set for the silent carrier");
+    if (status[ST_THR_RAISED]) tb_error("threshold raised while a carrier was silent");
+    if (int'(fsc_eff[15:0]) != fsc_thresh)
+      tb_error($sformatf("threshold in force %0d with a silent carrier, THRESH %0d",
+                         fsc_eff[15:0], fsc_thresh));
+    if (!fsc_eff[EFF_ACTIVE]) tb_error("CFR inactive with a silent carrier");
+    if (fsc_weight[2] == 0) tb_error("silent carrier weight reached zero");
+    live = new[3];
+    live = '{1'b1, 1'b1, 1'b0};
+    fsc_check_shares(FSC_SETTLED, live, "");
+    if (fsc_raises != 0) tb_error($sformatf("%0d threshold raises with a silent carrier",
+                                            fsc_raises));
+    cover_hit("silent carrier left out");
+
+    // signal arrives: live again once its frames are measured
+    reg_write(REG_STATUS, 32'h1 << ST_SILENT);
+    fsc_watch(arrival + 3 * fsc_frame_length + FSC_DECIDE + 200);
+    reg_write(REG_STATUS, 32'h1 << ST_SILENT);
+    fsc_watch(SILENT_SLOTS - fsc_frame_length);
+    reg_read(REG_STATUS, status);
+    if (status[ST_SILENT]) tb_error("STATUS.SILENT set again after the signal arrived");
+    reg_read(carrier_addr(2, CAR_SHARE), share);
+    if (share[31:16] == 0) tb_error("no EVM estimate for the carrier after its signal arrived");
+    figure("fsc_silent", $sformatf("%0d updates, SHARE of the late carrier %08x", fsc_decisions,
+                                   share));
+    run_until(SILENT_SLOTS);
+  endtask
+
+  // ==========================================================================
+  // fsc_cluster: bursts that exhaust the generators raise the threshold
+  // ==========================================================================
+  localparam int CLUSTER_SLOTS = 90000;
+  localparam int CLUSTER_THRESH = 9830;
+  localparam int CLUSTER_STEP = 512;
+  localparam int CLUSTER_MAX = 12400;
+
+  task test_fsc_cluster();
+    int        frame_start;
+    int        bursts = 0;
+    int        excess;
+    bit [31:0] unserved1;
+    bit [31:0] status;
+    fsc_stream = new(stimulus_rng, 0.05);
+    fsc_add(-20.0, 2, 1'b0, 1966);
+    fsc_add(20.0, 3, 1'b1, 2621);
+    fsc_start(CLUSTER_SLOTS);
+
+    fsc_configure(FSC_FRAME_LOG2, CLUSTER_THRESH, 4, FSC_STEP, CLUSTER_STEP, CLUSTER_MAX);
+    for (int c = 0; c < fsc_carriers(); c++) fsc_write_carrier(c, 1'b1);
+    fsc_wait_offset(100);
+    fsc_commit(frame_start);
+    source.cluster_level = 24576;
+    source.start_clusters();
+    fsc_watch(CLUSTER_SLOTS - 3 * fsc_frame_length);
+    source.cluster_mode = 1'b0;
+    source.paused = 1'b1;
+    run_slots(COUNT_SETTLE + 200);
+
+    // every qualified peak served once or counted once
+    foreach (source.cluster_last_edge[index])
+      if (source.cluster_first_edge[index] >= frame_start) bursts++;
+    excess = source.cluster_peaks - GENERATORS_PER_PASS;
+    reg_read(counter_addr(CNT_UNSERVED1), unserved1);
+    if (unserved1 < excess * bursts || unserved1 > excess * (bursts + 2))
+      tb_error($sformatf("UNSERVED1 %0d after %0d bursts of %0d peaks, expected %0d to %0d",
+                         unserved1, bursts, source.cluster_peaks, excess * bursts,
+                         excess * (bursts + 2)));
+    read_cfr_counters();
+
+    // the threshold rose by whole steps and stopped below THR_MAX
+    reg_read(REG_STATUS, status);
+    if (!status[ST_THR_RAISED]) tb_error("STATUS.THR_RAISED not set by the bursts");
+    if (!status[ST_UNSERVED]) tb_error("STATUS.UNSERVED not set by the bursts");
+    if (fsc_raises == 0) tb_error("no threshold raise seen");
+    if (int'(fsc_eff[15:0]) + CLUSTER_STEP <= CLUSTER_MAX)
+      tb_error($sformatf("threshold in force %0d, still a step below THR_MAX %0d",
+                         fsc_eff[15:0], CLUSTER_MAX));
+    figure("fsc_cluster", $sformatf("%0d bursts, UNSERVED1 %0d, %0d raises to %0d", bursts,
+                                    unserved1, fsc_raises, fsc_eff[15:0]));
+    cover_hit("generators exhausted under threshold control");
+    source.paused = 1'b0;
+    run_until(CLUSTER_SLOTS);
+  endtask
+
+  // ==========================================================================
+  // fsc_update_once: each update judged by a frame under the one before it
+  // ==========================================================================
+  localparam int ONCE_SLOTS = 200000;
+
+  task test_fsc_update_once();
+    int frame_start;
+    fsc_add_standard(4, 0.2);
+    fsc_start(ONCE_SLOTS);
+    fsc_configure(FSC_LONG_LOG2, 11500, 4, 16, 64, 14000);
+    for (int c = 0; c < fsc_carriers(); c++) fsc_write_carrier(c, 1'b1);
+    fsc_wait_offset(100);
+    fsc_commit(frame_start);
+    fsc_watch(ONCE_SLOTS - fsc_frame_length);
+    figure("fsc_update_once", $sformatf("%0d updates decided, %0d applied over %0d frames",
+                                        fsc_decisions, fsc_applies,
+                                        (ONCE_SLOTS - frame_start) / fsc_frame_length));
+    if (fsc_applies < 4) tb_error($sformatf("only %0d updates applied", fsc_applies));
+    run_until(ONCE_SLOTS);
+  endtask
+
+  // ==========================================================================
+  // fsc_retune: one carrier retuned mid-capture and mid-frame
+  // ==========================================================================
+  // The command is given 2,200 slots into a frame of 8,192, while a Gram
+  // capture runs and an update is pending. The pulse is ready within 3,072
+  // slots, so the commit applies at the next frame start, where the stream
+  // moves the carrier too.
+  localparam int  RETUNE_SLOTS   = 200000;
+  localparam int  RETUNE_OFFSET  = 2200;
+  localparam int  RETUNE_CARRIER = 1;
+  localparam real RETUNE_MHZ     = 33.0;
+
+  task test_fsc_retune();
+    int        frame_start;
+    int        change;
+    int        deadline;
+    int        committed;
+    bit [31:0] state;
+    bit [31:0] coefficients[COEF_ROWS*COEF_STRIDE];
+    bit [31:0] data;
+    string     layout;
+    fsc_stream = new(stimulus_rng, 0.18);
+    fsc_add(-40.0, 1, 1'b0, 1966);
+    fsc_add(-12.0, 2, 1'b1, 5243);
+    fsc_add(8.0, 1, 1'b1, 3277);
+    fsc_add(55.0, 2, 1'b0, 2621);
+    plant.set_peak_level(0.6);
+    plant.receiver.set_latency(PLANT_LATENCY);
+    plant.enabled = 1'b1;
+    fsc_start(RETUNE_SLOTS);
+    if (fsc_carriers() < 4) begin
+      end_test("fsc_retune needs four carriers");
+      return;
+    end
+
+    fsc_configure(FSC_LONG_LOG2, 11000, 4, FSC_STEP, 64, 14000);
+    for (int c = 0; c < 4; c++) fsc_write_carrier(c, 1'b1);
+    fsc_wait_offset(100);
+    fsc_commit(frame_start);
+    fsc_watch(frame_start + 8 * fsc_frame_length);
+
+    // an update pending in the frame where the capture starts
+    deadline = edge_now() + 8 * fsc_frame_length;
+    while (!(fsc_state[STATE_UPDATE_PEND] && edge_now() % fsc_frame_length > FSC_DECIDE + 200) &&
+           edge_now() < deadline)
+      fsc_watch(edge_now() + FSC_POLL);
+    fsc_watch(fsc_next_frame(edge_now()) + 3 * FSC_DECIDE + 100);
+    while (edge_now() % fsc_frame_length < 3 * FSC_DECIDE) @(posedge sys.clk);
+    adapt_enable(1'b1);
+    fsc_watch(fsc_next_frame(edge_now()) + RETUNE_OFFSET - 40);
+    change = fsc_next_frame(edge_now());
+
+    // committed set before the command
+    reg_read(REG_STATE, state);
+    committed = int'(state[STATE_COEF_COMMIT]);
+    if (state[STATE_ENGINE+:4] != ENGINE_CAPTURE)
+      tb_error($sformatf("engine in state %0d at the retune, expected a capture",
+                         state[STATE_ENGINE+:4]));
+    else cover_hit("retune during a capture");
+    for (int k = 1; k <= dpd_order; k++)
+      for (int m = 0; m < dpd_memory; m++)
+        reg_read(coef_addr(committed, k, m), coefficients[COEF_STRIDE*(k-1)+m]);
+
+    fsc_carrier[RETUNE_CARRIER].mhz = RETUNE_MHZ;
+    reg_write(carrier_addr(RETUNE_CARRIER, CAR_SH_FREQ), freq_word(RETUNE_MHZ));
+    fsc_stream.schedule(RETUNE_CARRIER, change, RETUNE_MHZ, 1.0);
+    fsc_commit(frame_start, 1'b1);
+    if (frame_start != change) tb_error("the retune did not apply where the stream moved");
+
+    // committed coefficients kept, adaptation frozen, then stopped
+    reg_read(REG_STATE, state);
+    if (int'(state[STATE_COEF_COMMIT]) != committed || state[STATE_TRIAL])
+      tb_error($sformatf("STATE %08x after the retune, committed bank was %0d", state,
+                         committed));
+    for (int k = 1; k <= dpd_order; k++)
+      for (int m = 0; m < dpd_memory; m++) begin
+        reg_read(coef_addr(committed, k, m), data);
+        if (data != coefficients[COEF_STRIDE*(k-1)+m])
+          tb_error($sformatf("committed a[%0d][%0d] %08x after the retune, was %08x", k, m, data,
+                             coefficients[COEF_STRIDE*(k-1)+m]));
+      end
+    adapt_disable();
+    fsc_watch(change + FSC_TAIL + FSC_OOB_SLOTS + 2 * fsc_frame_length);
+
+    // the check measures both sides, leaving out the pulses that straddle the change
+    layout = "";
+    for (int c = 0; c < 4; c++)
+      layout = {layout, $sformatf("%0.3f:%0.3f ", c == RETUNE_CARRIER ? RETUNE_MHZ : fsc_carrier[c].mhz,
+                                  fsc_rate_mhz(fsc_carrier[c].pulse_class))};
+    trace.param("layout_after", layout);
+    trace.param("reference_after", "before");
+    trace_record($sformatf("M before %0d %0d", change - FSC_TAIL - FSC_OOB_SLOTS + DAC_OFFSET,
+                           change - FSC_TAIL - 1 + DAC_OFFSET));
+    trace_record($sformatf("M after %0d %0d", change + FSC_TAIL + DAC_OFFSET,
+                           change + FSC_TAIL + FSC_OOB_SLOTS - 1 + DAC_OFFSET));
+    trace_record($sformatf("T before cfr_oob <= %0.1f", FSC_OOB_DBC));
+    trace_record($sformatf("T after cfr_oob <= %0.1f", FSC_OOB_DBC));
+    for (int c = 0; c < 4; c++)
+      if (c != RETUNE_CARRIER)
+        trace_record($sformatf("T after cfr_evm_shift_%0d <= %0.1f", c, FSC_SHIFT_DB));
+    run_until(RETUNE_SLOTS);
+  endtask
+
+  // ==========================================================================
+  // fsc_build: short fair-share run on any carrier count
+  // ==========================================================================
+  localparam int BUILD_SLOTS = 100000;
+
+  task test_fsc_build();
+    int frame_start;
+    bit live[];
+    fsc_add_standard(num_carriers, 0.18);
+    fsc_start(BUILD_SLOTS);
+    fsc_configure(FSC_FRAME_LOG2, 11000, 4, 16, 64, 14000);
+    for (int c = 0; c < fsc_carriers(); c++) fsc_write_carrier(c, 1'b1);
+    fsc_wait_offset(100);
+    fsc_commit(frame_start);
+    fsc_record_frames = 1'b1;
+    fsc_watch(BUILD_SLOTS - 2 * fsc_frame_length);
+    figure("fsc_build", $sformatf("%0d carriers, %0d updates", fsc_carriers(), fsc_decisions));
+    if (fsc_decisions < 8) tb_error($sformatf("only %0d updates decided", fsc_decisions));
+    fsc_live_all(live);
+    fsc_check_shares(2, live, "");
+    if (fsc_carriers() == 1 && fsc_weight[0] != FSC_WEIGHT_ONE)
+      tb_error($sformatf("single carrier weight %0d", fsc_weight[0]));
+    run_until(BUILD_SLOTS);
+  endtask
+
+  // ==========================================================================
+  // fsc_papr: the CFR targets on eight carriers
+  // ==========================================================================
+  // The controller converges first, then a window of MEASURE_SLOTS samples
+  // is measured by the check. The long run holds over a million samples for
+  // the 1e-4 point. The shortened run judges the count above 7.0 dB against
+  // the binomial spread of the 1e-4 expectation instead.
+  localparam int  PAPR_CONVERGE  = 200000;
+  localparam int  PAPR_MEASURE   = 196608;
+  localparam real PAPR_RMS       = 0.15;
+  localparam int  PAPR_THRESH    = 10300;
+
+  task test_fsc_papr();
+    int frame_start;
+    int measure_slots = PAPR_MEASURE;
+    int first;
+    int slots;
+    bit live[];
+    void'($value$plusargs("MEASURE_SLOTS=%d", measure_slots));
+    fsc_add_standard(MAX_CARRIERS, PAPR_RMS);
+    slots = PAPR_CONVERGE + measure_slots + 8 * (1 << FSC_FRAME_LOG2);
+    fsc_start(slots);
+    if (fsc_carriers() < 8) begin
+      end_test("fsc_papr needs eight carriers");
+      return;
+    end
+
+    fsc_configure(FSC_FRAME_LOG2, PAPR_THRESH, 4, FSC_STEP, 64, 16000);
+    for (int c = 0; c < 8; c++) fsc_write_carrier(c, 1'b1);
+    fsc_wait_offset(100);
+    fsc_commit(frame_start);
+    fsc_watch(frame_start + PAPR_CONVERGE);
+
+    first = fsc_next_frame(edge_now());
+    fsc_record_frames = 1'b1;
+    fsc_watch(first + measure_slots + fsc_frame_length);
+    figure("fsc_papr", $sformatf("%0d updates, %0d raises, threshold in force %0d, %0d samples measured",
+                                 fsc_decisions, fsc_raises, fsc_eff[15:0], measure_slots));
+    fsc_live_all(live);
+    fsc_check_shares(FSC_SETTLED, live, "");
+
+    trace_record($sformatf("M measure %0d %0d", first + DAC_OFFSET,
+                           first + measure_slots - 1 + DAC_OFFSET));
+    if (measure_slots >= FSC_CCDF_MIN) trace_record($sformatf("T measure papr <= %0.1f", FSC_PAPR_DB));
+    else trace_record($sformatf("T measure ccdf7_z <= %0.1f", FSC_CCDF_SIGMA));
+    trace_record($sformatf("T measure cfr_oob <= %0.1f", FSC_OOB_DBC));
+    for (int c = 0; c < 8; c++) begin
+      trace_record($sformatf("T measure cfr_evm_%0d <= %0.3f", c,
+                             100.0 * real'(sh_budget[c][15:0]) / 65536.0));
+      trace_record($sformatf("T measure cfr_share_%0d <= %0.1f", c, FSC_SHARE_DB));
+    end
+    run_until(slots);
+  endtask
