@@ -537,7 +537,7 @@
   // ==========================================================================
   localparam int  SHARE_SLOTS       = 270000;
   localparam real SHARE_RMS         = 0.2;
-  localparam int  SHARE_THRESH      = 12400;    // about 5.6 dB above the rms level
+  localparam int  SHARE_THRESH      = 14500;    // about 6.9 dB above the rms level
   localparam int  SHARE_UPDATES     = 30;
 
   task test_fsc_share();
@@ -580,6 +580,7 @@
     slots = (count + 4) * (ENABLE_FRAMES + 1) * (1 << FSC_FRAME_LOG2) + 20000;
     fsc_start(slots);
     fsc_configure(FSC_FRAME_LOG2, 11000, 4, FSC_STEP, 64, 16000);
+    run_until(fsc_next_frame(edge_now()) + 16);
     check_cfr_in_force("before any commit");
 
     // one more carrier at each commit, each seeded from its budget
@@ -613,6 +614,7 @@
     fsc_commit(frame_start);
     run_slots(ENABLE_FRAMES * fsc_frame_length);
     min_exact_outputs = 2 * fsc_frame_length;
+    run_until(slots);
   endtask
 
   // ==========================================================================
@@ -707,15 +709,17 @@
     source.paused = 1'b1;
     run_slots(COUNT_SETTLE + 200);
 
-    // every qualified peak served once or counted once
+    // Every qualified peak served once or counted once. The first burst
+    // loses its first peak, because the sample on the bus when the bursts
+    // start is an ordinary one, and the last may be cut short.
     foreach (source.cluster_last_edge[index])
-      if (source.cluster_first_edge[index] >= frame_start) bursts++;
+      if (source.cluster_last_edge[index] >= frame_start) bursts++;
     excess = source.cluster_peaks - GENERATORS_PER_PASS;
     reg_read(counter_addr(CNT_UNSERVED1), unserved1);
-    if (unserved1 < excess * bursts || unserved1 > excess * (bursts + 2))
+    if (unserved1 < excess * bursts - 1 || unserved1 > excess * (bursts + 1))
       tb_error($sformatf("UNSERVED1 %0d after %0d bursts of %0d peaks, expected %0d to %0d",
-                         unserved1, bursts, source.cluster_peaks, excess * bursts,
-                         excess * (bursts + 2)));
+                         unserved1, bursts, source.cluster_peaks, excess * bursts - 1,
+                         excess * (bursts + 1)));
     read_cfr_counters();
 
     // the threshold rose by whole steps and stopped below THR_MAX
