@@ -4,7 +4,7 @@
 
 import numpy as np
 
-import fairshare
+import cfr_figures
 import measure
 from chain import DAC_DELAY
 
@@ -65,10 +65,10 @@ class Window:
         return segment.plant[keep]
 
     def metric(self, name):
-        if name not in self.values and fairshare.handles(name):
+        if name not in self.values and cfr_figures.handles(name):
             try:
                 self.values[name] = self.figures.metric(name)
-            except fairshare.Unavailable as error:
+            except cfr_figures.Unavailable as error:
                 raise Unavailable(str(error)) from None
             self.notes[name] = self.figures.notes.get(name, "")
         if name not in self.values:
@@ -134,7 +134,7 @@ class Window:
 
 
 def show(value, name):
-    units = UNITS.get(name) or fairshare.unit(name)
+    units = UNITS.get(name) or cfr_figures.unit(name)
     return "n/a" if value is None else "%.2f %s" % (value, units)
 
 
@@ -151,10 +151,10 @@ def check_windows(segment, params, evaluation):
     for window in segment.windows:
         windows[window.name] = Window(window, segment, evaluation, carriers)
     for window in windows.values():
-        window.figures = fairshare.Figures(window, params, windows)
+        window.figures = cfr_figures.Figures(window, params, windows)
     for name, window in windows.items():
         shown = []
-        for metric in list(UNITS) + fairshare.metric_names(params, window):
+        for metric in list(UNITS) + cfr_figures.metric_names(params, window):
             try:
                 value = window.metric(metric)
             except Unavailable:

@@ -1,5 +1,5 @@
 # =============================================================================
-# fairshare.py : CFR noise, carrier EVM and share figures of a window
+# cfr_figures.py : CFR noise, carrier EVM and share figures of a window
 # =============================================================================
 
 import re
@@ -112,9 +112,9 @@ class Signals:
 
 
 def signals(segment):
-    if not hasattr(segment, "fairshare_signals"):
-        segment.fairshare_signals = Signals(segment)
-    return segment.fairshare_signals
+    if not hasattr(segment, "cfr_figures_signals"):
+        segment.cfr_figures_signals = Signals(segment)
+    return segment.cfr_figures_signals
 
 
 # -----------------------------------------------------------------------------
