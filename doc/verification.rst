@@ -487,7 +487,105 @@ Test              Stimulus and checks
                   figure.
 ================  ================================================================================
 
-4.2 Unit testbench of the Newton engine
+4.2 Fair-share tests
+--------------------
+
+The fair-share tests run the controller with nonzero steps on a stream of
+fresh symbols (``vl_stream``), with no period tied to the frame. Carrier and
+total gains come from the pulse energy, so a carrier can be retuned, silenced
+or started at a chosen sample without moving the others. Commits are given
+100 slots into a frame, where no update can apply before the next frame
+start, and must apply at that frame start. The weights read after the command
+are those in force, and the weights after the commit must follow the seed and
+keep rules of the interface specification, section 5.1.
+
+While a test runs, ``STATE``, ``CFR_EFF`` and every ``WEIGHT`` are polled
+every 48 slots. A poll that straddles a frame start is dropped. The polls
+check the update timing of section 5.6:
+
+* ``UPDATE_PEND`` rises only at a decision edge, frame start plus 2,048,
+* weights, the threshold in force and the pulse bank change together, only at
+  a frame start, at least 2,048 edges after the decision,
+* the frame that decided an update began no earlier than the frame start that
+  applied the previous one, and with frames of 4,096 slots or more updates
+  apply at least two frames apart,
+* a raise keeps every weight and moves the threshold by exactly ``THR_STEP``,
+  a step moves each weight of 256 or more by at most one step factor, and
+  the weights add up to between ``16384 - n + 1`` and 16384.
+
+After each decision the test places an ``M`` record on the counted slots of
+the used frame and reads every ``SHARE``. The check then compares each
+estimated EVM with the matched-filter EVM of the DAC output against the input
+on the same slots (``share_track_c``, at most 0.5 dB).
+
+The check computes the figures below from ``M`` records. Windows are given in
+DAC edges, and slot ``s`` is taken from edge ``s + 482``. ``P budget_c``
+records name the carriers of the share figures, ``P layout_W`` gives a
+window its own layout (``MHz:Msym`` per carrier) and ``P reference_W V``
+names the reference window of ``cfr_evm_shift_c``.
+
+=====================  ======  ==================================================================
+Figure                 Unit    Definition
+=====================  ======  ==================================================================
+``cfr_evm_c``          %       root-raised-cosine matched-filter EVM of carrier ``c``, DAC output
+                               against the input
+``cfr_share_c``        dB      distance of that EVM from the EVM of the carrier's budget share,
+                               ``B_c * sqrt(sum E_j / sum S_j*B_j^2)`` over the budgeted carriers
+``cfr_evm_shift_c``    dB      distance of that EVM from the same carrier's EVM in the reference
+                               window
+``share_track_c``      dB      distance of the first ``SHARE`` estimate read after the ``M``
+                               record from the matched-filter EVM of the window
+``cfr_oob``            dBc     ``out_of_band_dbc`` of the removed signal against the input
+``ccdf7_z``            sigma   count of samples more than 7.0 dB above the mean power, less its
+                               1e-4 expectation, over the binomial standard deviation
+=====================  ======  ==================================================================
+
+The tests are listed below.
+
+===================  ============================================================================
+Test                 Stimulus and checks
+===================  ============================================================================
+``fsc_share``        Four carriers of classes 1 and 2, QPSK and 16-QAM, budgets 3 % to 8 %,
+                     frames of 4,096 slots. At least 30 updates. Over the last six used frames
+                     every estimate is within its budget, each carrier's mean distance from its
+                     share is within 1 dB and the measured shares add up to one. The check
+                     holds ``share_track_c`` to 0.5 dB on those frames, and ``cfr_evm_c`` to the
+                     budget and ``cfr_share_c`` to 1 dB over them.
+``fsc_enable``       Carriers enabled one commit at a time from reset, then all disabled (pulse
+                     bank invalid, CFR inactive, output checked bit-exactly from 128 slots after
+                     the frame start), then two enabled again. Seeded and kept weights are
+                     checked at every commit. ``fsc_enable_car1`` runs it with one carrier,
+                     whose weight must stay 16384 through the updates.
+``fsc_retune``       Four carriers, frames of 8,192. Adaptation is started so that a Gram
+                     capture begins at the frame start of a decision. 2,200 slots in, with the
+                     capture running and an update pending, carrier 1 moves from -12 to 33 MHz.
+                     The commit must apply at the next frame start, where the stream moves the
+                     carrier, and the pending update is discarded. The committed coefficients
+                     and bank are unchanged. The check measures ``cfr_oob`` on 16,384 slots
+                     each side, leaving out the 128 slots where old and new pulses overlap, and
+                     holds ``cfr_evm_shift_c`` of the other carriers to 1 dB.
+``fsc_silent``       Three carriers, one enabled with no signal. ``SILENT`` is set, its
+                     ``SHARE`` reads zero, the threshold stays at ``THRESH``, CFR stays active
+                     and the other two are steered. The signal then arrives at a frame start,
+                     after which ``SILENT`` is no longer set and the carrier has an estimate.
+``fsc_cluster``      Bursts of nine peaks against six generators on two weak carriers with small
+                     budgets. ``UNSERVED1`` counts three per burst, ``THR_RAISED`` and
+                     ``UNSERVED`` are set, and the threshold rises by ``THR_STEP`` until one more
+                     step would pass ``THR_MAX``.
+``fsc_update_once``  Four carriers, frames of 8,192 and ``WEIGHT_STEP`` 16. At least four
+                     updates, each judged by a frame measured entirely under the one before.
+``fsc_build``        Short run with as many carriers as the build has, on builds of 1, 2, 5
+                     and 8 carriers (``fsc_car1`` to ``fsc_car8``).
+``fsc_papr``         The CFR targets on eight carriers of classes 1 and 2 at rms 0.15, budgets
+                     3 % to 8 %. The controller runs for 200,000 slots, then 196,608 slots are
+                     measured: ``ccdf7_z`` at most 2, ``cfr_oob`` at most -60 dBc, and for every
+                     carrier ``cfr_evm_c`` within the budget and ``cfr_share_c`` within 1 dB.
+===================  ============================================================================
+
+The target run ``fsc_papr_long`` of ``dv/cases/targets.txt`` measures
+1,048,576 slots and holds ``papr`` to 7.0 dB in place of ``ccdf7_z``.
+
+4.3 Unit testbench of the Newton engine
 ---------------------------------------
 
 The Newton engine also has a testbench of its own (``dv/unit/vl_nwt_tb.sv``,
