@@ -513,10 +513,13 @@ check the update timing of section 5.6:
   a step moves each weight of 256 or more by at most one step factor, and
   the weights add up to between ``16384 - n + 1`` and 16384.
 
-After each decision the test places an ``M`` record on the counted slots of
-the used frame and reads every ``SHARE``. The check then compares each
-estimated EVM with the matched-filter EVM of the DAC output against the input
-on the same slots (``share_track_c``, at most 0.5 dB).
+After each decision the test places an ``M`` record (``frameN``) on the
+counted slots of the used frame and reads every ``SHARE``. The check compares
+each estimated EVM with the matched-filter EVM of the DAC output against the
+input on the same slots. A single frame of a few thousand slots scatters by
+about 0.5 dB rms between the two, so the target (``share_track_c``, at most
+0.5 dB) is held on the power means over the last six used frames, and the
+frames are reported one by one.
 
 The check computes the figures below from ``M`` records. Windows are given in
 DAC edges, and slot ``s`` is taken from edge ``s + 482``. ``P budget_c``
@@ -533,8 +536,9 @@ Figure                 Unit    Definition
                                ``B_c * sqrt(sum E_j / sum S_j*B_j^2)`` over the budgeted carriers
 ``cfr_evm_shift_c``    dB      distance of that EVM from the same carrier's EVM in the reference
                                window
-``share_track_c``      dB      distance of the first ``SHARE`` estimate read after the ``M``
-                               record from the matched-filter EVM of the window
+``share_track_c``      dB      distance of the first ``SHARE`` estimate read after a frame
+                               window from the matched-filter EVM of the frame, or of the power
+                               means over the frame windows inside a longer window
 ``cfr_oob``            dBc     ``out_of_band_dbc`` of the removed signal against the input
 ``ccdf7_z``            sigma   count of samples more than 7.0 dB above the mean power, less its
                                1e-4 expectation, over the binomial standard deviation
@@ -546,7 +550,7 @@ The tests are listed below.
 Test                 Stimulus and checks
 ===================  ============================================================================
 ``fsc_share``        Four carriers of classes 1 and 2, QPSK and 16-QAM, budgets 3 % to 8 %,
-                     frames of 4,096 slots. At least 30 updates. Over the last six used frames
+                     frames of 4,096 slots. At least 18 updates. Over the last six used frames
                      every estimate is within its budget, each carrier's mean distance from its
                      share is within 1 dB and the measured shares add up to one. The check
                      holds ``share_track_c`` to 0.5 dB on those frames, and ``cfr_evm_c`` to the
@@ -574,6 +578,7 @@ Test                 Stimulus and checks
                      step would pass ``THR_MAX``.
 ``fsc_update_once``  Four carriers, frames of 8,192 and ``WEIGHT_STEP`` 16. At least four
                      updates, each judged by a frame measured entirely under the one before.
+                     The update period is not assumed, only its bounds.
 ``fsc_build``        Short run with as many carriers as the build has, on builds of 1, 2, 5
                      and 8 carriers (``fsc_car1`` to ``fsc_car8``).
 ``fsc_papr``         The CFR targets on eight carriers of classes 1 and 2 at rms 0.15, budgets

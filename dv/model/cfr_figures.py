@@ -219,12 +219,8 @@ class Figures:
         self.notes["cfr_evm_shift_%d" % carrier] = "|EVM against window %s|" % other
         return abs(20.0 * np.log10(self.carrier_evm(carrier) / reference))
 
-    def share_track(self, carrier):
-        """SHARE estimate against the matched-filter EVM of the frame it measured.
-
-        The estimate is the first SHARE read of the carrier after the window's
-        M record, which the test places once the frame is known to be used.
-        """
+    def share_reading(self, carrier):
+        """First SHARE estimate of the carrier read after the window's M record."""
         address = CARRIER_BASE + CARRIER_STRIDE * carrier + SHARE_OFFSET
         line = self.window.window.line
         reads = [record for record in self.window.segment.apb
@@ -235,12 +231,39 @@ class Figures:
                               % (carrier, self.window.window.name))
         estimate = (reads[0].data >> 16) / SHARE_ONE
         if estimate == 0.0:
-            raise Unavailable("SHARE of carrier %d reads no estimate" % carrier)
-        measured = self.carrier_evm(carrier)
+            raise Unavailable("SHARE of carrier %d reads no estimate after window %s"
+                              % (carrier, self.window.window.name))
+        return estimate
+
+    def share_track(self, carrier):
+        """SHARE estimates against the matched-filter EVM of the frames they measured.
+
+        A frame window (named frame...) is placed by the test once the frame
+        is known to be used, and its estimate is the next SHARE read. Any
+        other window takes every frame window inside it and compares the
+        power means, because a single frame of a few thousand slots scatters
+        by about 0.5 dB rms on its own.
+        """
+        name = self.window.window.name
+        if name.startswith("frame"):
+            estimate = self.share_reading(carrier)
+            measured = self.carrier_evm(carrier)
+            self.notes["share_track_%d" % carrier] = (
+                "SHARE %.3f %% against %.3f %%" % (100.0 * estimate, 100.0 * measured))
+            return abs(20.0 * np.log10(estimate / measured))
+        frames = [other for other in self.windows.values()
+                  if other.window.name.startswith("frame")
+                  and other.window.first >= self.window.window.first
+                  and other.window.last <= self.window.window.last]
+        if not frames:
+            raise Unavailable("window %s holds no frame window" % name)
+        estimates = [other.figures.share_reading(carrier) ** 2 for other in frames]
+        measured = [other.figures.carrier_evm(carrier) ** 2 for other in frames]
         self.notes["share_track_%d" % carrier] = (
-            "SHARE %.3f %% at edge %d against %.3f %%" % (100.0 * estimate, reads[0].edge,
-                                                         100.0 * measured))
-        return abs(20.0 * np.log10(estimate / measured))
+            "%d frames, SHARE %.3f %% against %.3f %% rms" % (
+                len(frames), 100.0 * np.sqrt(np.mean(estimates)),
+                100.0 * np.sqrt(np.mean(measured))))
+        return abs(10.0 * np.log10(np.mean(estimates) / np.mean(measured)))
 
     def out_of_band(self):
         data, piece = self.span()
@@ -286,6 +309,5 @@ def metric_names(params, window):
     names.extend("cfr_share_%d" % carrier for carrier in limits)
     if "reference_" + window.window.name in params:
         names.extend("cfr_evm_shift_%d" % carrier for carrier in range(count))
-    if window.window.name.startswith("frame"):
-        names.extend("share_track_%d" % carrier for carrier in limits)
+    names.extend("share_track_%d" % carrier for carrier in limits)
     return names

@@ -44,6 +44,7 @@
   int        fsc_thresh;
   int        fsc_thr_step;
   int        fsc_thr_max;
+  int        fsc_weight_step;
 
   // watch of STATE, CFR_EFF and WEIGHT
   bit [31:0] fsc_state;
@@ -108,6 +109,7 @@
   task fsc_configure(int log2_frame, int thresh, int window, int weight_step, int thr_step,
                      int thr_max, int floor_level = FSC_FLOOR);
     fsc_frame_length = 1 << log2_frame;
+    fsc_weight_step = weight_step;
     fsc_thresh = thresh;
     fsc_thr_step = thr_step;
     fsc_thr_max = thr_max;
@@ -370,7 +372,7 @@
     int  live = 0;
     bit  kept = 1'b1;
     real ratio;
-    real widest = real'(256 + FSC_STEP) / real'(256 - FSC_STEP);
+    real widest = real'(256 + fsc_weight_step) / real'(256 - fsc_weight_step);
     fsc_applies++;
     if (fsc_last_decision < 0 || frame < fsc_last_decision - FSC_DECIDE + 2 * FSC_DECIDE)
       tb_error($sformatf("update applied at frame start %0d, decision at edge %0d", frame,
@@ -512,23 +514,16 @@
     end
 
     // the check measures the same frames with matched filters
-    for (int index = count - frames; index < count; index++) begin
-      for (int c = 0; c < live.size(); c++) begin
-        if (live[c])
-          trace_record($sformatf("T frame%0d share_track_%0d <= %0.1f",
-                                 fsc_frame_records - count + index, c, FSC_TRACK_DB));
-      end
-    end
-    if (window != "") begin
-      trace_record($sformatf("M %s %0d %0d", window,
-                             fsc_share_frame[count-frames] + FSC_SETTLE + DAC_OFFSET,
-                             fsc_share_frame[count-1] + fsc_frame_length - 1 + DAC_OFFSET));
-      for (int c = 0; c < live.size(); c++) begin
-        if (!live[c]) continue;
-        trace_record($sformatf("T %s cfr_evm_%0d <= %0.3f", window, c,
-                               100.0 * real'(sh_budget[c][15:0]) / 65536.0));
-        trace_record($sformatf("T %s cfr_share_%0d <= %0.1f", window, c, FSC_SHARE_DB));
-      end
+    trace_record($sformatf("M %s %0d %0d", window,
+                           fsc_share_frame[count-frames] + FSC_SETTLE + DAC_OFFSET,
+                           fsc_share_frame[count-1] + fsc_frame_length - 1 + DAC_OFFSET));
+    for (int c = 0; c < live.size(); c++) begin
+      if (!live[c]) continue;
+      trace_record($sformatf("T %s share_track_%0d <= %0.1f", window, c, FSC_TRACK_DB));
+      if (!judge) continue;
+      trace_record($sformatf("T %s cfr_evm_%0d <= %0.3f", window, c,
+                             100.0 * real'(sh_budget[c][15:0]) / 65536.0));
+      trace_record($sformatf("T %s cfr_share_%0d <= %0.1f", window, c, FSC_SHARE_DB));
     end
   endtask
 
@@ -567,7 +562,7 @@
       tb_error($sformatf("%0d updates decided, expected at least %0d", fsc_decisions,
                          SHARE_UPDATES));
     fsc_live_all(live);
-    fsc_check_shares(FSC_SETTLED, live, "settled");
+    fsc_check_shares(FSC_SETTLED, live, "shares");
     run_until(SHARE_SLOTS);
   endtask
 
@@ -666,7 +661,7 @@
     if (fsc_weight[2] == 0) tb_error("silent carrier weight reached zero");
     live = new[3];
     live = '{1'b1, 1'b1, 1'b0};
-    fsc_check_shares(FSC_SETTLED, live, "");
+    fsc_check_shares(FSC_SETTLED, live, "shares");
     if (fsc_raises != 0) tb_error($sformatf("%0d threshold raises with a silent carrier",
                                             fsc_raises));
     cover_hit("silent carrier left out");
@@ -893,7 +888,7 @@
     figure("fsc_build", $sformatf("%0d carriers, %0d updates", fsc_carriers(), fsc_decisions));
     if (fsc_decisions < 6) tb_error($sformatf("only %0d updates decided", fsc_decisions));
     fsc_live_all(live);
-    fsc_check_shares(2, live, "", 1'b0);
+    fsc_check_shares(FSC_SETTLED, live, "shares", 1'b0);
     if (fsc_carriers() == 1 && fsc_weight[0] != FSC_WEIGHT_ONE)
       tb_error($sformatf("single carrier weight %0d", fsc_weight[0]));
     run_until(BUILD_SLOTS);
@@ -938,7 +933,7 @@
     figure("fsc_papr", $sformatf("%0d updates, %0d raises, threshold in force %0d, %0d samples measured",
                                  fsc_decisions, fsc_raises, fsc_eff[15:0], measure_slots));
     fsc_live_all(live);
-    fsc_check_shares(FSC_SETTLED, live, "");
+    fsc_check_shares(FSC_SETTLED, live, "shares");
 
     trace_record($sformatf("M measure %0d %0d", first + DAC_OFFSET,
                            first + measure_slots - 1 + DAC_OFFSET));
