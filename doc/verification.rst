@@ -518,8 +518,8 @@ counted slots of the used frame and reads every ``SHARE``. The check compares
 each estimated EVM with the matched-filter EVM of the DAC output against the
 input on the same slots. A single frame of a few thousand slots scatters by
 about 0.5 dB rms between the two, so the target (``share_track_c``, at most
-0.5 dB) is held on the power means over the last six used frames, and the
-frames are reported one by one.
+0.5 dB) is held on the power means over the last twelve used frames, or all
+of them in a shorter run, and the frames are reported one by one.
 
 The check computes the figures below from ``M`` records. Windows are given in
 DAC edges, and slot ``s`` is taken from edge ``s + 482``. ``P budget_c``
@@ -553,8 +553,8 @@ Test                 Stimulus and checks
                      frames of 4,096 slots. At least 18 updates. Over the last six used frames
                      every estimate is within its budget, each carrier's mean distance from its
                      share is within 1 dB and the measured shares add up to one. The check
-                     holds ``share_track_c`` to 0.5 dB on those frames, and ``cfr_evm_c`` to the
-                     budget and ``cfr_share_c`` to 1 dB over them.
+                     holds ``cfr_evm_c`` to the budget and ``cfr_share_c`` to 1 dB over those
+                     frames, and ``share_track_c`` to 0.5 dB over the last twelve.
 ``fsc_enable``       Carriers enabled one commit at a time from reset, then all disabled (pulse
                      bank invalid, CFR inactive, output checked bit-exactly from 128 slots after
                      the frame start), then two enabled again. Seeded and kept weights are

@@ -17,6 +17,7 @@
   localparam int  FSC_SHARE_ONE     = 65536;
   localparam int  FSC_SHARE_LSB     = 2;        // SHARE error allowed against exact values
   localparam int  FSC_SETTLED       = 6;        // used frames judged at the end of a run
+  localparam int  FSC_TRACKED       = 12;       // used frames of the SHARE tracking figure
   localparam real FSC_SHARE_DB      = 1.0;      // EVM against its share, requirement
   localparam real FSC_TRACK_DB      = 0.5;      // SHARE against the matched filter
   localparam real FSC_PAPR_DB       = 7.0;
@@ -460,6 +461,7 @@
   // budget, and each carrier's mean distance from its share within 1 dB
   task fsc_check_shares(int frames, bit live[], string window, bit judge = 1'b1);
     int  count = fsc_share_value.size();
+    int  tracked;
     int  total;
     real deviation[MAX_CARRIERS];
     real evm_sum[MAX_CARRIERS];
@@ -513,13 +515,19 @@
                            deviation[c]));
     end
 
-    // the check measures the same frames with matched filters
+    // The check measures the same frames with matched filters. A single
+    // frame scatters by about 0.5 dB rms between the SHARE estimate and the
+    // matched filter, so the tracking figure takes up to twelve frames.
+    tracked = (count < FSC_TRACKED) ? count : FSC_TRACKED;
+    trace_record($sformatf("M %s_track %0d %0d", window,
+                           fsc_share_frame[count-tracked] + FSC_SETTLE + DAC_OFFSET,
+                           fsc_share_frame[count-1] + fsc_frame_length - 1 + DAC_OFFSET));
     trace_record($sformatf("M %s %0d %0d", window,
                            fsc_share_frame[count-frames] + FSC_SETTLE + DAC_OFFSET,
                            fsc_share_frame[count-1] + fsc_frame_length - 1 + DAC_OFFSET));
     for (int c = 0; c < live.size(); c++) begin
       if (!live[c]) continue;
-      trace_record($sformatf("T %s share_track_%0d <= %0.1f", window, c, FSC_TRACK_DB));
+      trace_record($sformatf("T %s_track share_track_%0d <= %0.1f", window, c, FSC_TRACK_DB));
       if (!judge) continue;
       trace_record($sformatf("T %s cfr_evm_%0d <= %0.3f", window, c,
                              100.0 * real'(sh_budget[c][15:0]) / 65536.0));
