@@ -157,7 +157,10 @@ class Figures:
         data = signals(self.window.segment)
         wanted, error, reach = data.matched(centre, rate)
         _, piece = self.span(reach)
-        return float(wanted[piece].mean()), float(error[piece].mean())
+        # The unit-energy filter gains the samples per symbol in band, which
+        # is taken out so that carriers of every width count per slot
+        per_slot = rate / measure.SAMPLE_RATE
+        return float(wanted[piece].mean()) * per_slot, float(error[piece].mean()) * per_slot
 
     def carrier_evm(self, carrier):
         signal, noise = self.powers(carrier)
