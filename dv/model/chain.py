@@ -12,8 +12,8 @@ from cfr import Contexts, run_pass
 from fairshare import DECIDE, decide, measure_frame
 from registers import (
     ADDR_FSC_CFG, ADDR_FSC_THR, CNT_LIM_CLIP, CNT_UNDERFLOW, CNT_UNSERVED1, CNT_UNSERVED2,
-    CTRL_ENABLE, LATENCY_CLIP, LATENCY_UNDERFLOW, LATENCY_UNSERVED, SWITCH_EARLY, ControlModel,
-    carrier_tuple,
+    CTRL_ENABLE, FSC_EN, LATENCY_CLIP, LATENCY_UNDERFLOW, LATENCY_UNSERVED, SWITCH_EARLY,
+    ControlModel, carrier_tuple,
 )
 from readback import Readback
 from switching import apply_fixed, resolve
@@ -114,8 +114,9 @@ class Evaluation:
         self.adaptation = None
         self.run_datapath(base)
         self.uncovered.extend((0, text) for text in self.resolution.uncovered)
-        self.uncovered.extend((frame, "threshold in force above 0xFFFF from frame start %d"
-                               % frame) for frame in self.wide_threshold[:1])
+        self.uncovered.extend((edge, "FSC_CFG or FSC_THR written at the decision edge %d, "
+                               "so either value may be used" % edge)
+                              for edge in self.decision_writes[:1])
         if not control.hold_known and control.adapt_start is not None:
             late = [update for update in control.updates
                     if update.apply_edge >= control.adapt_start and update.discard_edge is None]
@@ -168,7 +169,7 @@ class Evaluation:
         current = base
         fresh = False
         self.used_frames = []
-        self.wide_threshold = []
+        self.decision_writes = []
 
         starts = [0] + control.frames.starts(1, slots)
         for frame, next_frame in zip(starts, starts[1:]):
@@ -205,6 +206,8 @@ class Evaluation:
             return False
         if (here[2], here[3], here[7]) != (there[2], there[3], there[7]):
             return False
+        if not self.setting_at(control.fsc_cfg, decision_edge) & FSC_EN:
+            return False
         # A commit or update occupies the edges from its request or decision
         # up to the edge before it applies, so the frame that starts at the
         # apply edge is measured entirely under it.
@@ -226,8 +229,8 @@ class Evaluation:
         removed_i = x_i - current.pass2.out_i[frame:next_frame]
         removed_q = x_q - current.pass2.out_q[frame:next_frame]
         sums = measure_frame(x_i, x_q, removed_i, removed_q, carriers)
-        fsc_cfg = control.fsc_cfg.at(decision_edge)
-        fsc_thr = control.fsc_thr.at(decision_edge)
+        fsc_cfg = self.setting_at(control.fsc_cfg, decision_edge)
+        fsc_thr = self.setting_at(control.fsc_thr, decision_edge)
         context = control.frame_contexts_at(next_frame)
         settings = {
             "floor": fsc_cfg >> 16,
@@ -235,14 +238,19 @@ class Evaluation:
             "thr_step": fsc_thr & 0xFFFF,
             "thr_max": fsc_thr >> 16,
             "log2": control.frames.timeline.at(frame - 2),
-            "thresh": context[2] - state.offset,
+            "thresh": context[8],
             "offset": state.offset,
         }
         decision = decide(carriers, state.weights, sums, settings)
         decision.sums = sums
-        if context[2] > 0xFFFF:
-            self.wide_threshold.append(next_frame)
         return decision
+
+    def setting_at(self, timeline, edge):
+        """Register value sampled at an edge, noting a write that completes on it."""
+        value = timeline.at(edge - 1)
+        if timeline.at(edge) != value and edge not in self.decision_writes:
+            self.decision_writes.append(edge)
+        return value
 
     # -------------------------------------------------------------------------
     # Actuator and sample-boundary settings
@@ -445,7 +453,7 @@ class Evaluation:
     def describe_context(self, slot):
         starts = [entry[0] for entry in self.table]
         entry = self.table[max(0, int(np.searchsorted(starts, slot, side="right")) - 1)]
-        frame, active, level, window, version, bank, _, _ = entry
+        frame, active, level, window, version, bank, _, _, _ = entry
         if not active:
             return "CFR inactive since frame start %d" % frame
         source = "reset"

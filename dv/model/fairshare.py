@@ -16,7 +16,8 @@ CIC_MASK = (1 << CIC_BITS) - 1
 DECIMATION_LOG2_MAX = 7
 SETTLE = 640
 DECIDE = 2048
-WEIGHT_FLOOR = 256
+WEIGHT_FLOOR = 512
+THRESH_MAX = 0xFFFF
 STEP_ONE = 256
 SHARE_BITS = 16
 SHARE_MAX = 0xFFFF
@@ -155,6 +156,10 @@ def commit_weights(shadow, enabled_in_force, weights_in_force):
 # -----------------------------------------------------------------------------
 # Controller
 # -----------------------------------------------------------------------------
+def threshold_in_force(thresh, offset):
+    return min(THRESH_MAX, thresh + offset)
+
+
 class Decision:
     def __init__(self, carriers):
         count = len(carriers)
@@ -243,15 +248,16 @@ def decide(carriers, weights, sums, settings):
     weight_step = settings["weight_step"]
     values = []
     for carrier, weight in enumerate(weights):
-        if decision.live[carrier]:
-            if decision.over_share[carrier]:
-                values.append(max(WEIGHT_FLOOR, weight * (STEP_ONE - weight_step)))
-            else:
-                values.append(weight * (STEP_ONE + weight_step))
+        if decision.live[carrier] and decision.over_share[carrier]:
+            value = weight * (STEP_ONE - weight_step)
+        elif decision.live[carrier]:
+            value = weight * (STEP_ONE + weight_step)
         elif decision.silent[carrier]:
-            values.append(STEP_ONE * weight)
+            value = STEP_ONE * weight
         else:
             values.append(0)
+            continue
+        values.append(max(WEIGHT_FLOOR, value))
     decision.weights = normalize(values)
     return decision
 

@@ -8,7 +8,7 @@ import collections
 import numpy as np
 
 from actuator import identity_set
-from fairshare import DECIDE, commit_weights, share_range
+from fairshare import DECIDE, commit_weights, share_range, threshold_in_force
 from pulse import composite_pulse, full_pulse
 
 # -----------------------------------------------------------------------------
@@ -64,7 +64,7 @@ PLAIN_REGISTERS = {
     ADDR_CFR_CFG:    ("CFR_CFG",    0x00044000, 0x000FFFFF),
     ADDR_LIM_CFG:    ("LIM_CFG",    0x00007FFF, 0x0000FFFF),
     ADDR_IRQ_EN:     ("IRQ_EN",     0x00000000, 0x00003FFF),
-    ADDR_FSC_CFG:    ("FSC_CFG",    0x01000008, 0xFFFF00FF),
+    ADDR_FSC_CFG:    ("FSC_CFG",    0x01000108, 0xFFFF01FF),
     ADDR_FSC_THR:    ("FSC_THR",    0x7FFF0100, 0xFFFFFFFF),
     ADDR_ADP_CFG:    ("ADP_CFG",    0x0CCD4000, 0xFFFFFFFF),
     ADDR_ADP_LAMBDA: ("ADP_LAMBDA", 0x00008000, 0x00FFFFFF),
@@ -105,6 +105,7 @@ CTRL_CFR_EN = 1 << 1
 CTRL_BYPASS = 1 << 2
 CTRL_LIM_EN = 1 << 3
 CTRL_ADAPT_EN = 1 << 4
+FSC_EN = 1 << 8
 CMD_COMMIT = 1 << 0
 CMD_SWAP = 1 << 1
 
@@ -168,10 +169,6 @@ LATENCY_UNSERVED = (-2, 8)
 LATENCY_CLIP = (-40, 8)
 LATENCY_COMMIT = (0, 2)
 LATENCY_SWAP = (0, SWITCH_EARLY + SWITCH_LATE)
-# The measured sums of a frame are final once its last slot has left pass 2,
-# so SHARE and the controller's status bits change from then up to the
-# decision edge (or the apply edge for THR_RAISED).
-MEASURE_READY = 400
 UPDATE_APPLY = 2 * DECIDE
 
 
@@ -222,6 +219,11 @@ def window_outcomes(first, last, sample, cleared):
     if last > sample or (cleared is not None and first < cleared):
         outcomes.add(False)
     return outcomes
+
+
+def status_window(edge):
+    """A controller status bit set at a decision edge, seen as COMMIT_DONE is."""
+    return edge + LATENCY_COMMIT[0], edge + LATENCY_COMMIT[1]
 
 
 def to_signed16(value):
@@ -553,15 +555,14 @@ class ControlModel:
         self.updates.append(update)
         self.add_state(state)
         if decision.raised:
-            self.fsc_events[ST_THR_RAISED].append((next_frame + MEASURE_READY,
-                                                   update.apply_edge + LATENCY_COMMIT[1]))
+            self.fsc_events[ST_THR_RAISED].append(status_window(edge))
         return update
 
     def note_used_frame(self, next_frame, decision):
         edge = next_frame + DECIDE
-        self.share_events.append((next_frame + MEASURE_READY, edge, decision.share))
+        self.share_events.append((edge, edge, decision.share))
         if decision.any_silent:
-            self.fsc_events[ST_SILENT].append((next_frame + MEASURE_READY, edge))
+            self.fsc_events[ST_SILENT].append(status_window(edge))
 
     def swap_settling(self, edge):
         return any(swap[0] < edge <= swap[0] + SWITCH_EARLY + SWITCH_LATE for swap in self.swaps)
@@ -911,9 +912,11 @@ class ControlModel:
         return table[bisect.bisect_right(starts, frame) - 1]
 
     def frame_contexts(self, slots):
-        """List of (first slot, active, threshold, window, version, bank, valid, enabled)."""
+        """List of (first slot, active, threshold in force, window, version, bank, valid,
+        enabled, THRESH)."""
         reset_cfg = PLAIN_REGISTERS[ADDR_CFR_CFG][1]
-        table = [(0, False, reset_cfg & 0xFFFF, (reset_cfg >> 16) & 0xF, 0, 0, False, False)]
+        table = [(0, False, reset_cfg & 0xFFFF, (reset_cfg >> 16) & 0xF, 0, 0, False, False,
+                  reset_cfg & 0xFFFF)]
         for frame in self.frames.starts(1, slots - 1):
             if self.held(frame):
                 table.append((frame,) + table[-1][1:])
@@ -921,8 +924,10 @@ class ControlModel:
             cfg = self.cfr_cfg.at(frame - 2)
             enabled = bool(self.ctrl.at(frame - 2) & CTRL_CFR_EN)
             state = self.applied(frame - 1)
-            table.append((frame, enabled and state.valid, (cfg & 0xFFFF) + state.offset,
-                          (cfg >> 16) & 0xF, state.version, state.bank, state.valid, enabled))
+            thresh = cfg & 0xFFFF
+            table.append((frame, enabled and state.valid, threshold_in_force(thresh, state.offset),
+                          (cfg >> 16) & 0xF, state.version, state.bank, state.valid, enabled,
+                          thresh))
         return table
 
     # -------------------------------------------------------------------------
@@ -955,7 +960,7 @@ class ControlModel:
             values = []
             for slot in range(edge - 4, edge + 1):
                 entry = contexts[max(0, bisect.bisect_right(starts, slot) - 1)]
-                _, active, level, window, _, bank, valid, _ = entry
+                _, active, level, window, _, bank, valid, _, _ = entry
                 values.append(level | window << 16 | active * CFR_EFF_ACTIVE
                               | bank * CFR_EFF_BANK | valid * CFR_EFF_VALID)
             return Expect(values)

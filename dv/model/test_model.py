@@ -125,10 +125,11 @@ def test_seven_peak_cluster_counts_one_unserved():
 RESET_TABLE = {
     0x000: 0x564C4450, 0x004: 0x0000C478, 0x008: 0x00000001, 0x00C: 0x00000000,
     0x010: 0x0000000F, 0x014: 0x00044000, 0x018: 0x00044000, 0x01C: 0x00007FFF,
-    0x020: 0x00000000, 0x024: 0x00000000, 0x028: 0x00000000, 0x02C: 0x01000008,
+    0x020: 0x00000000, 0x024: 0x00000000, 0x028: 0x00000000, 0x02C: 0x01000108,
     0x030: 0x7FFF0100, 0x040: 0x0CCD4000, 0x044: 0x00008000, 0x048: 0x00040201,
     0x04C: 0x00000080, 0x050: 0x80208000, 0x054: 0x00000000, 0x058: 0x00000000,
-    0x05C: 0x00000000, 0x080: 0x00000000, 0x0B4: 0x00000000, 0x100: 0x00000000,
+    0x05C: 0x00000000, 0x080: 0x00000000, 0x0B4: 0x00000000, 0x0B8: 0x00000000,
+    0x100: 0x00000000,
     0x1F8: 0x00000000, 0x400: 0x00004000, 0x404: 0x00000000, 0x600: 0x00000000,
     0x800: 0x00000000,
 }
@@ -979,19 +980,87 @@ def test_weight_floor_and_normalization():
     sums = sums_for(1 << 38, [0.9, 0.1], classes[:2], budgets[:2]) + [(floor // 16 - 1, 0)]
     decision = fairshare.decide(carriers_of(classes, budgets), [1, 0, 16382], sums, settings)
     assert decision.over_share == [True, False, False] and decision.silent[2]
-    # 1 * 248 is raised to the floor, which normalizes to one LSB here.
-    assert decision.weights == [256 * 16384 // (256 + 256 * 16382), 0,
-                                256 * 16382 * 16384 // (256 + 256 * 16382)]
-    assert decision.weights[0] == 1
+    # Both live carriers are raised to the floor, the one at zero weight included.
+    values = [512, 512, 256 * 16382]
+    assert decision.weights == [value * 16384 // sum(values) for value in values]
+    assert decision.weights[:2] == [1, 1]
 
     classes, budgets = [0, 3, 3, 3], [4000, 4000, 4000, 4000]
     sums = sums_for(1 << 38, [0.9, 0.1, 0.1, 0.1], classes, budgets)
     weights = [1, 5461, 5461, 5461]
     decision = fairshare.decide(carriers_of(classes, budgets), weights, sums,
                                 dict(SETTINGS, weight_step=255))
-    values = [256] + [5461 * 511] * 3
+    values = [512] + [5461 * 511] * 3
     assert decision.weights == [value * 16384 // sum(values) for value in values]
+    assert decision.weights[0] == 1
     assert 16384 - 4 < sum(decision.weights) <= 16384
+
+
+def test_silent_carrier_at_zero_weight_is_raised_to_the_floor():
+    carriers = carriers_of([3, 3], [8192, 8192])
+    sums = [(1 << 30, 0), (0, 0)]
+    decision = fairshare.decide(carriers, [16384, 0], sums, dict(SETTINGS, floor=1))
+    assert decision.silent == [False, True]
+    values = [16384 * 264, 512]
+    assert decision.weights == [value * 16384 // sum(values) for value in values]
+    assert decision.weights[1] == 1
+
+
+@pytest.mark.parametrize("weight_step", [8, 128, 255])
+def test_long_run_of_steps_keeps_every_weight_above_zero(weight_step):
+    classes, budgets = [0, 1, 2, 3, 0, 1, 2, 3], [2000, 3000, 4000, 5000] * 2
+    carriers = carriers_of(classes, budgets)
+    settings = dict(SETTINGS, weight_step=weight_step, thr_max=0)
+    # Carrier 0 is always over its share and carrier 7 always silent, so both
+    # are pushed down by every step while the others grow.
+    ratios = [4.0, 0.1, 0.1, 0.1, 0.1, 0.1, 0.1]
+    sums = sums_for(1 << 38, ratios, classes[:7], budgets[:7]) + [(0, 0)]
+    weights = [2048] * 8
+    for _ in range(300):
+        decision = fairshare.decide(carriers, weights, sums, dict(settings, floor=1))
+        assert decision.update and not decision.raised
+        assert decision.over_share[0] and decision.silent[7]
+        weights = decision.weights
+        assert min(weights) >= 1
+        assert 16384 - 8 < sum(weights) <= 16384
+    assert weights[0] == weights[7] == 1
+
+
+def test_threshold_in_force_saturates():
+    assert fairshare.threshold_in_force(0xFF00, 0x80) == 0xFF80
+    assert fairshare.threshold_in_force(0xFF00, 0x100) == 0xFFFF
+    assert fairshare.threshold_in_force(0xFFF0, 0x300) == 0xFFFF
+    classes, budgets = [2, 0], [6554, 3277]
+    sums = sums_for(1 << 36, [1.5, 0.2], classes, budgets)
+    near = dict(SETTINGS, thresh=0xFD00, offset=0x100, thr_max=0xFFFF)
+    decision = fairshare.decide(carriers_of(classes, budgets), [9000, 7384], sums, near)
+    assert decision.raised and decision.offset == 0x200
+    over = dict(near, offset=0x200)
+    decision = fairshare.decide(carriers_of(classes, budgets), [9000, 7384], sums, over)
+    assert not decision.raised and decision.offset == 0x200
+
+
+def test_frame_context_holds_the_saturated_threshold():
+    records = [write(2, 0x010, 10), write(5, 0x014, 0x0004FF80)]
+    control = control_with(records, last_edge=5000)
+    state = control.states[0]
+    control.add_state(registers.PulseState(1023, "update", 1, True, 7, state.carriers,
+                                           state.weights, 0x100))
+    table = control.frame_contexts(4096)
+    by_frame = {entry[0]: entry for entry in table}
+    assert by_frame[1024][2] == 0xFFFF and by_frame[1024][8] == 0xFF80
+    assert by_frame[2048][2] == 0xFFFF
+
+
+def test_controller_enable_reset_value_and_field():
+    records = [write(3, 0x02C, 0xFFFFFFFF), read(6, 0x02C), write(9, 0x02C, 0), read(12, 0x02C)]
+    control = control_with(records)
+    table = control.frame_contexts(100)
+    values = [control.expect_read(record, payload, {}, table) for record, _, payload
+              in control.reads]
+    assert values[0].accepts(0xFFFF01FF) and not values[0].accepts(0xFFFFFFFF)
+    assert values[1].accepts(0)
+    assert registers.PLAIN_REGISTERS[0x02C][1] & registers.FSC_EN
 
 
 def test_binary32_steps_round_and_flush():
@@ -1047,8 +1116,8 @@ def test_single_carrier_build_disabled_and_enabled_again():
 # -----------------------------------------------------------------------------
 # Update timing on model-generated traces
 # -----------------------------------------------------------------------------
-def fair_share_program(retune=None):
-    steps = [(2, "W", 0x010, 10, 0xF), (5, "W", 0x02C, 0x00000010, 0xF),
+def fair_share_program(retune=None, controller_off=None):
+    steps = [(2, "W", 0x010, 10, 0xF), (5, "W", 0x02C, 0x00000110, 0xF),
              (8, "W", 0x030, 0x7FFF0080, 0xF)]
     edge = 11
     for carrier, (freq, cls, budget) in enumerate(((0x08000000, 2, 2000), (0xF0000000, 1, 4000))):
@@ -1059,6 +1128,8 @@ def fair_share_program(retune=None):
               (edge + 6, "W", 0x00C, 0x1, 0xF)]
     if retune is not None:
         steps += [(retune, "W", 0x100, 0x09000000, 0xF), (retune + 3, "W", 0x00C, 0x1, 0xF)]
+    if controller_off is not None:
+        steps += [(controller_off, "W", 0x02C, 0x00000010, 0xF)]
     for read_edge in range(3000, 40000, 1500):
         steps += [(read_edge, "R", 0x028, 0, 0), (read_edge + 3, "R", 0x018, 0, 0),
                   (read_edge + 6, "R", 0x118, 0, 0), (read_edge + 9, "R", 0x13C, 0, 0),
@@ -1161,6 +1232,46 @@ def test_held_frame_starts_delay_an_update():
     update = held.control.updates[0]
     assert update.frame == first.frame
     assert update.frame_apply == first.frame_apply + 3072
+
+
+def test_controller_disabled_uses_no_frame():
+    x_i, x_q = carrier_signal(FS_SLOTS)
+    segment = build_segment(Params(), x_i, x_q, np.ones(FS_SLOTS, dtype=bool),
+                            fair_share_program(controller_off=100))
+    result = Evaluation(segment, Params(), [0])
+    assert result.used_frames == [] and result.control.updates == []
+    assert result.control.share_events == []
+    assert not any(result.control.fsc_events.values())
+    commit = result.control.commits[0]
+    weights = {entry[4] for entry in result.table if entry[0] >= commit.frame}
+    assert weights == {commit.version}
+
+
+def test_decided_update_applies_after_the_controller_is_disabled(fair_share_run):
+    first = fair_share_run.control.updates[0]
+    x_i, x_q = carrier_signal(FS_SLOTS)
+    segment = build_segment(Params(), x_i, x_q, np.ones(FS_SLOTS, dtype=bool),
+                            fair_share_program(controller_off=first.decision_edge + 10))
+    result = Evaluation(segment, Params(), [0])
+    updates = result.control.updates
+    assert len(updates) == 1 and updates[0].frame == first.frame
+    assert updates[0].frame_apply == first.frame_apply and updates[0].discard_edge is None
+    assert updates[0].decision.weights == first.decision.weights
+    assert [frame for frame, _ in result.used_frames] == [
+        frame for frame, _ in fair_share_run.used_frames if frame <= first.frame]
+    in_force = result.control.applied(first.apply_edge)
+    assert in_force.weights == first.decision.weights
+    assert in_force.offset == first.decision.offset
+
+
+def test_share_and_status_change_at_the_decision_edge(fair_share_run):
+    control = fair_share_run.control
+    assert len(control.share_events) == len(fair_share_run.used_frames) > 0
+    for (first, last, _), (frame, _) in zip(control.share_events, fair_share_run.used_frames):
+        assert first == last == control.frames.next_start(frame + 1) + fairshare.DECIDE
+    for first, last in control.fsc_events[registers.ST_THR_RAISED]:
+        assert last - first == registers.LATENCY_COMMIT[1] - registers.LATENCY_COMMIT[0]
+        assert any(update.decision_edge == first for update in control.updates)
 
 
 def test_check_of_weight_share_and_state_reads(tmp_path):
