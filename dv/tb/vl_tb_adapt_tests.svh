@@ -1131,8 +1131,8 @@
   // ==========================================================================
   // adapt_gap: adc_valid gap during a reference capture
   // ==========================================================================
-  // CFR runs with the fair-share steps at their reset values, so that the
-  // controller keeps moving weights or the threshold between holds
+  // CFR runs with FSC_CFG and FSC_THR at their reset values, FSC_EN set, so
+  // that the controller keeps moving weights or the threshold between holds
   task test_adapt_gap();
     int        frame_length;
     int        rejects;

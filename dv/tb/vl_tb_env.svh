@@ -367,6 +367,10 @@ class vl_env;
   int        pulse_bank;
   bit        pulse_valid;
 
+  // carriers and weights in force, from the commits seen
+  bit        enabled_in_force[MAX_CARRIERS];
+  int        weight_in_force[MAX_CARRIERS];
+
   function void reset_state();
     ctrl = 32'h1;
     frame_log2 = 15;
@@ -380,6 +384,8 @@ class vl_env;
       sh_freq[c] = '0;
       sh_cfg[c] = '0;
       sh_budget[c] = '0;
+      enabled_in_force[c] = 1'b0;
+      weight_in_force[c] = 0;
     end
     for (int index = 0; index < COEF_ROWS * COEF_STRIDE; index++) begin
       coef_bank[0][index] = (index == 0) ? COEF_IDENTITY : '0;

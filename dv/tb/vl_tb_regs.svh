@@ -39,12 +39,13 @@ localparam bit [31:0] ID_VALUE       = 32'h564C_4450;
 // Event counters
 // ----------------------------------------------------------------------------
 localparam bit [11:0] REG_CNT_BASE   = 12'h080;
-localparam int        NUM_COUNTERS   = 14;
+localparam int        NUM_COUNTERS   = 15;
 localparam int        CNT_UNDERFLOW  = 0;
 localparam int        CNT_UNSERVED1  = 1;
 localparam int        CNT_UNSERVED2  = 2;
 localparam int        CNT_LIM_CLIP   = 3;
 localparam int        CNT_ROLLBACK   = 10;
+localparam int        CNT_RESTORE    = 14;
 localparam bit [31:0] CNT_OVERFLOW   = 32'h8000_0000;
 
 // A counter read is exact once its events have stopped for 800 cycles
@@ -83,6 +84,10 @@ localparam int        CTRL_DPD_BYPASS = 2;
 localparam int        CTRL_LIM_EN     = 3;
 localparam int        CTRL_ADAPT_EN   = 4;
 localparam int        CTRL_ADAPT_CONT = 5;
+
+localparam int        FSC_EN          = 8;
+localparam bit [31:0] FSC_CFG_RESET   = 32'h0100_0108;
+localparam bit [31:0] FSC_CFG_MASK    = 32'hFFFF_01FF;
 
 localparam int        CMD_COMMIT      = 0;
 localparam int        CMD_SWAP        = 1;
@@ -182,7 +187,7 @@ class vl_reg_table;
     add(REG_STATUS, "STATUS", ACCESS_W1C, 32'h0, 32'h0000_3FFF);
     add(REG_IRQ_EN, "IRQ_EN", ACCESS_RW, 32'h0, 32'h0000_3FFF);
     add(REG_STATE, "STATE", ACCESS_RO, 32'h0, 32'h0);
-    add(REG_FSC_CFG, "FSC_CFG", ACCESS_RW, 32'h0100_0008, 32'hFFFF_00FF);
+    add(REG_FSC_CFG, "FSC_CFG", ACCESS_RW, FSC_CFG_RESET, FSC_CFG_MASK);
     add(REG_FSC_THR, "FSC_THR", ACCESS_RW, 32'h7FFF_0100, 32'hFFFF_FFFF);
     add(REG_ADP_CFG, "ADP_CFG", ACCESS_RW, 32'h0CCD_4000, 32'hFFFF_FFFF);
     add(REG_ADP_LAMBDA, "ADP_LAMBDA", ACCESS_RW, 32'h0000_8000, 32'h00FF_FFFF);

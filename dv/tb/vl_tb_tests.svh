@@ -87,13 +87,13 @@ class vl_tests extends vl_env;
     reg_write(REG_CTRL, next);
   endtask
 
-  // Fair-share steps are written as zero, so that the weights and threshold
-  // stay exactly as committed.
+  // The fair-share controller is disabled (FSC_EN clear) and its other
+  // fields keep their reset values, so that the weights, threshold and pulse
+  // bank stay exactly as committed and only FSC_EN keeps it quiet.
   task configure_cfr(int log2_frame, int thresh, int window, bit enable);
     reg_write(REG_FRAME, 32'(log2_frame));
     reg_write(REG_CFR_CFG, {12'h0, 4'(window), 16'(thresh)});
-    reg_write(REG_FSC_CFG, 32'h0000_0000);
-    reg_write(REG_FSC_THR, 32'h7FFF_0000);
+    reg_write(REG_FSC_CFG, FSC_CFG_RESET & ~(32'h1 << FSC_EN));
     cfr_cfg = {12'h0, 4'(window), 16'(thresh)};
     write_ctrl_bit(CTRL_CFR_EN, enable);
   endtask
@@ -109,11 +109,22 @@ class vl_tests extends vl_env;
     return 1'b0;
   endfunction
 
-  function bit [31:0] expected_weight(int carrier);
+  // Weights of a commit: kept while enabled, seeded from the shadow budgets
+  // when newly enabled, then normalized
+  function void commit_weights(output int weight[MAX_CARRIERS]);
+    longint value[MAX_CARRIERS];
+    longint budget_sum = 0;
     longint total = 0;
-    for (int c = 0; c < num_carriers; c++) if (sh_cfg[c][0]) total += longint'(sh_budget[c]);
-    if (!sh_cfg[carrier][0] || total == 0) return '0;
-    return 32'((longint'(sh_budget[carrier]) * 16384) / total);
+    for (int c = 0; c < num_carriers; c++) if (sh_cfg[c][0]) budget_sum += longint'(sh_budget[c]);
+    for (int c = 0; c < MAX_CARRIERS; c++) begin
+      value[c] = 0;
+      if (c >= num_carriers || !sh_cfg[c][0]) continue;
+      if (enabled_in_force[c]) value[c] = weight_in_force[c];
+      else if (budget_sum != 0) value[c] = (longint'(sh_budget[c]) * 16384) / budget_sum;
+      total += value[c];
+    end
+    for (int c = 0; c < MAX_CARRIERS; c++)
+      weight[c] = (total == 0) ? 0 : int'((value[c] * 16384) / total);
   endfunction
 
   function bit [31:0] expected_state();
@@ -155,7 +166,9 @@ class vl_tests extends vl_env;
     bit        err;
     bit        new_valid = any_carrier_enabled();
     bit [31:0] old_freq = sh_freq[0];
+    int        expected[MAX_CARRIERS];
 
+    commit_weights(expected);
     reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
     command_edge = master.done_edge;
     commit_pending = 1'b1;
@@ -210,7 +223,11 @@ class vl_tests extends vl_env;
       reg_check(carrier_addr(c, CAR_ACT_FREQ), sh_freq[c], '1, "ACT_FREQ");
       reg_check(carrier_addr(c, CAR_ACT_CFG), sh_cfg[c], '1, "ACT_CFG");
       reg_check(carrier_addr(c, CAR_ACT_BUDGET), sh_budget[c], '1, "ACT_BUDGET");
-      reg_check(carrier_addr(c, CAR_WEIGHT), expected_weight(c), 32'hFFFF, "WEIGHT");
+      reg_check(carrier_addr(c, CAR_WEIGHT), 32'(expected[c]), '1,
+                enabled_in_force[c] && sh_cfg[c][0] ? "WEIGHT kept" : "WEIGHT seeded");
+      if (enabled_in_force[c] && sh_cfg[c][0]) cover_hit("weight kept at a commit");
+      enabled_in_force[c] = sh_cfg[c][0];
+      weight_in_force[c] = expected[c];
     end
   endtask
 
@@ -1116,7 +1133,7 @@ class vl_tests extends vl_env;
     cover_hit("irq raised and cleared");
 
     // unmapped addresses
-    unmapped = '{12'h034, 12'h038, 12'h03C, 12'h070, 12'h07C, 12'h0B8, 12'h0FC, 12'h3FC, 12'h5FC,
+    unmapped = '{12'h034, 12'h038, 12'h03C, 12'h070, 12'h07C, 12'h0BC, 12'h0FC, 12'h3FC, 12'h5FC,
                  12'h7FC, 12'h808, 12'h80C, 12'hA00, 12'hFFC};
     unmapped.push_back(carrier_addr(num_carriers, CAR_SH_FREQ));
     unmapped.push_back(coef_addr(0, dpd_order + 1, 0));
