@@ -277,9 +277,11 @@ for an exact value only after its events have stopped for 800 cycles. Input
 events are stopped by pausing the source for a CFR counter and by sending
 without gaps for ``UNDERFLOW``.
 
-The fair-share controller is configured with ``WEIGHT_STEP`` and ``THR_STEP``
-at zero in every CFR test, so that the weights and the threshold stay as
-committed.
+Every CFR test clears ``FSC_EN`` and leaves the other fair-share fields at
+their reset values, so that the weights, the threshold and the pulse bank
+change only at a commit. The weights read after a commit are predicted with
+the rule of section 5.1 of the interface specification, from the weights in
+force and the shadow budgets.
 
 The tests ``recommit`` and ``thresh_edge`` also run a pass-1 peak search of
 their own on the recorded input. It implements the vectoring CORDIC, the
@@ -453,10 +455,11 @@ Test                Stimulus and checks
                     capture runs. No capture until ``FREEZE_FRAMES`` frames after the
                     applying frame start, the abandoned iteration is not counted, and
                     an iteration completes after it.
-``adapt_gap``       CFR on the four carriers at threshold 0.33 with the fair-share steps
-                    at their reset values, and ``adc_valid`` low for 8 edges, 2,000 edges
-                    into the raw window of the reference capture. ``REJ_GAP`` counts one with
-                    reason 2, no trial is swapped in, and the retried pair is judged.
+``adapt_gap``       CFR on the four carriers at threshold 0.33 with ``FSC_CFG`` and
+                    ``FSC_THR`` at their reset values (controller enabled), and
+                    ``adc_valid`` low for 8 edges, 2,000 edges into the raw window of the
+                    reference capture. ``REJ_GAP`` counts one with reason 2, no trial is
+                    swapped in, and the retried pair is judged.
                     ``CFR_EFF``, read with every ``STATE`` poll, must not change from the
                     last read in state 7 to the end of state 8. Changes between the
                     rejection and the retry are counted, which shows the hold released.
