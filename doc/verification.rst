@@ -533,7 +533,8 @@ Figure                 Unit    Definition
 ``cfr_evm_c``          %       root-raised-cosine matched-filter EVM of carrier ``c``, DAC output
                                against the input
 ``cfr_share_c``        dB      distance of that EVM from the EVM of the carrier's budget share,
-                               ``B_c * sqrt(sum E_j / sum S_j*B_j^2)`` over the budgeted carriers
+                               ``B_c * sqrt(sum E_j / sum S_j*B_j^2)`` over the budgeted carriers,
+                               with the filtered powers divided by the samples per symbol
 ``cfr_evm_shift_c``    dB      distance of that EVM from the same carrier's EVM in the reference
                                window
 ``share_track_c``      dB      distance of the first ``SHARE`` estimate read after a frame
