@@ -1062,6 +1062,13 @@ class vl_tests extends vl_env;
     if (frame_log2 != int'(current[reg_table.find(REG_FRAME)][4:0]))
       tb_error("frame length copy out of step");
 
+    // FSC_EN alone in byte 1 of FSC_CFG
+    reg_write(REG_FSC_CFG, FSC_CFG_RESET);
+    reg_write(REG_FSC_CFG, 32'h0000_FE00, 4'b0010);
+    reg_check(REG_FSC_CFG, FSC_CFG_RESET & ~(32'h1 << FSC_EN), '1, "FSC_EN cleared");
+    reg_write(REG_FSC_CFG, 32'hFFFF_FFFF, 4'b0010);
+    reg_check(REG_FSC_CFG, FSC_CFG_RESET, '1, "FSC_EN set, bits 15:9 ignored");
+
     // strobes on CFR_CFG, one byte lane at a time
     reg_write(REG_CFR_CFG, 32'h0004_4000);
     reg_write(REG_CFR_CFG, 32'hABCD_1234, 4'b0001);
@@ -1117,6 +1124,8 @@ class vl_tests extends vl_env;
     check_counter(CNT_UNDERFLOW, monitor.underflows(0, segment_edge + 1), "UNDERFLOW");
     reg_write(counter_addr(CNT_UNDERFLOW), 32'h0000_0000);
     check_counter(CNT_UNDERFLOW, 0, "UNDERFLOW after a write of zero");
+    reg_write(counter_addr(CNT_RESTORE), 32'hFFFF_FFFF, 4'b1000);
+    check_counter(CNT_RESTORE, 0, "RESTORE after a one-byte write");
     cover_hit("counter cleared");
 
     // STATUS and irq
