@@ -433,8 +433,8 @@ way the update ends in a synthesis with the registers in force (section
 normalization, because a weight at zero could no longer be moved by a
 multiplicative step.
 
-``SHARE``, ``STATUS.SILENT`` and ``STATUS.THR_RAISED`` change at the decision
-edge. Each used frame updates ``SHARE`` of every carrier: the measured share
+``SHARE`` and ``STATUS.SILENT`` change at the decision edge, and
+``STATUS.THR_RAISED`` is set within four edges after it. Each used frame updates ``SHARE`` of every carrier: the measured share
 ``N_c / SN`` and the estimated EVM ``sqrt(N_c / S_c)``, both Q0.16 truncated
 and saturated at 0xFFFF, and both zero for a carrier that is not live. They
 are computed with the reciprocal and reciprocal square root of section 7.4

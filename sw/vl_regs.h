@@ -140,6 +140,8 @@
 #define VL_CMD_COMMIT           0u
 #define VL_CMD_SWAP             1u
 
+#define VL_FSC_CFG_EN           8u
+
 /* ----------------------------------------------------------------------------
  * STATUS and IRQ_EN bits
  * ----------------------------------------------------------------------------
@@ -284,7 +286,7 @@
 #define VL_RESET_STATUS         0x00000000u
 #define VL_RESET_IRQ_EN         0x00000000u
 #define VL_RESET_STATE          0x00000000u
-#define VL_RESET_FSC_CFG        0x01000008u
+#define VL_RESET_FSC_CFG        0x01000108u
 #define VL_RESET_FSC_THR        0x7FFF0100u
 #define VL_RESET_ADP_CFG        0x0CCD4000u
 #define VL_RESET_ADP_LAMBDA     0x00008000u

@@ -226,6 +226,15 @@ def status_window(edge):
     return edge + LATENCY_COMMIT[0], edge + LATENCY_COMMIT[1]
 
 
+# The raise is resolved after the decision, so THR_RAISED may follow it by
+# up to four edges (interface specification, section 5.5).
+RAISE_LATE = 4
+
+
+def raise_window(edge):
+    return edge + LATENCY_COMMIT[0], edge + LATENCY_COMMIT[1] + RAISE_LATE
+
+
 def to_signed16(value):
     value &= 0xFFFF
     return value - 0x10000 if value & 0x8000 else value
@@ -561,7 +570,7 @@ class ControlModel:
         self.updates.append(update)
         self.add_state(state)
         if decision.raised:
-            self.fsc_events[ST_THR_RAISED].append(status_window(edge))
+            self.fsc_events[ST_THR_RAISED].append(raise_window(edge))
         return update
 
     def note_used_frame(self, next_frame, decision):

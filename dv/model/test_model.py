@@ -1425,7 +1425,8 @@ def test_share_and_status_change_at_the_decision_edge(fair_share_run):
     for (first, last, _), (frame, _) in zip(control.share_events, fair_share_run.used_frames):
         assert first == last == control.frames.next_start(frame + 1) + fairshare.DECIDE
     for first, last in control.fsc_events[registers.ST_THR_RAISED]:
-        assert last - first == registers.LATENCY_COMMIT[1] - registers.LATENCY_COMMIT[0]
+        assert last - first == (registers.LATENCY_COMMIT[1] - registers.LATENCY_COMMIT[0]
+                                + registers.RAISE_LATE)
         assert any(update.decision_edge == first for update in control.updates)
 
 

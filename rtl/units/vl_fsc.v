@@ -460,8 +460,8 @@ module vl_fsc #(
   end
 
   assign fsc_dec_slot = fsc_dec_rec[0];
-  assign fsc_dec_used = fsc_dec_any && fsc_dec_fit && fsc_res_valid[fsc_dec_slot]
-                     && (fsc_res_rec[fsc_dec_slot] == fsc_dec_rec);
+  assign fsc_dec_used = fsc_dec_any && fsc_dec_fit && reg_fsc_cfg[VL_FSC_CFG_EN]
+                     && fsc_res_valid[fsc_dec_slot] && (fsc_res_rec[fsc_dec_slot] == fsc_dec_rec);
   assign fsc_dec_update = fsc_dec_used && (|fsc_res_live[fsc_dec_slot]);
 
   // The silent event leaves in the decision cycle, so STATUS.SILENT is set at
@@ -499,9 +499,9 @@ module vl_fsc #(
 
   wire                                 fsc_raise_s2;
 
-  // FSC_CFG bits 15:8 hold no field
+  // FSC_CFG bits 15:9 hold no field
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [VL_FSC_STEP_W+7:VL_FSC_STEP_W] fsc_cfg_spare = reg_fsc_cfg[15:8];
+  wire [15:VL_FSC_CFG_EN+1] fsc_cfg_spare = reg_fsc_cfg[15:VL_FSC_CFG_EN+1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The raise test takes THRESH + O from the frame's own context, which is

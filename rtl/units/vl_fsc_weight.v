@@ -45,7 +45,8 @@ module vl_fsc_weight #(
   localparam [WGT_CAR_W-1:0] WGT_LAST_CAR = WGT_CARRIERS_M1[WGT_CAR_W-1:0];
   localparam [WGT_STEP_W-1:0] WGT_LAST_STEP = WGT_FRAC[WGT_STEP_W-1:0];
   localparam [WGT_FACTOR_W-1:0] WGT_UNITY = 1 << VL_FSC_STEP_W;
-  localparam [VL_FSC_VALUE_W-1:0] WGT_FLOOR = 1 << VL_FSC_STEP_W;
+  localparam integer WGT_FLOOR_LOG2 = VL_FSC_STEP_W + 1;
+  localparam [VL_FSC_VALUE_W-1:0] WGT_FLOOR = 1 << WGT_FLOOR_LOG2;
 
   localparam [1:0] WGT_MODE_COMMIT = 2'd0;
   localparam [1:0] WGT_MODE_STEP = 2'd1;
@@ -145,7 +146,9 @@ module vl_fsc_weight #(
     else wgt_factor_s0 = wgt_factor_up;
   end
 
-  assign wgt_prod_small_s1 = (wgt_prod_s1[VL_FSC_VALUE_W-1:VL_FSC_STEP_W] == {VL_FSC_VALUE_W - VL_FSC_STEP_W{1'b0}});
+  // Every enabled value is raised to 512, so no weight normalizes to zero
+  assign wgt_prod_small_s1 = (wgt_prod_s1[VL_FSC_VALUE_W-1:WGT_FLOOR_LOG2] ==
+                              {VL_FSC_VALUE_W - WGT_FLOOR_LOG2{1'b0}});
   assign wgt_prod_value_s1 = (wgt_prod_floor_s1 && wgt_prod_small_s1) ? WGT_FLOOR : wgt_prod_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -156,7 +159,7 @@ module vl_fsc_weight #(
       wgt_prod_s1       <= {VL_FSC_VALUE_W{1'b0}};
     end else begin
       wgt_prod_valid_s1 <= (wgt_state == WGT_SCALE);
-      wgt_prod_floor_s1 <= wgt_act_en_car[wgt_car] && wgt_live_car[wgt_car] && wgt_over_car[wgt_car];
+      wgt_prod_floor_s1 <= wgt_act_en_car[wgt_car];
       wgt_prod_car_s1 <= wgt_car;
       wgt_prod_s1 <= wgt_weight_car[wgt_car] * wgt_factor_s0;
     end

@@ -175,7 +175,7 @@ module vl_reg #(
   localparam [REG_WORD_W-1:0] REG_CTRL_MASK = 32'h0000_007F;
   localparam [REG_WORD_W-1:0] REG_LIM_CFG_MASK = 32'h0000_FFFF;
   localparam [REG_WORD_W-1:0] REG_IRQ_EN_MASK = 32'h0000_3FFF;
-  localparam [REG_WORD_W-1:0] REG_FSC_CFG_MASK = 32'hFFFF_00FF;
+  localparam [REG_WORD_W-1:0] REG_FSC_CFG_MASK = 32'hFFFF_01FF;
   localparam [REG_WORD_W-1:0] REG_FSC_THR_MASK = 32'hFFFF_FFFF;
   localparam [REG_WORD_W-1:0] REG_ADP_CFG_MASK = 32'hFFFF_FFFF;
   localparam [REG_WORD_W-1:0] REG_LAMBDA_MASK = 32'h00FF_FFFF;
@@ -188,7 +188,7 @@ module vl_reg #(
   localparam [REG_WORD_W-1:0] REG_FRAME_RESET = {27'd0, VL_FRAME_RESET};
   localparam [REG_WORD_W-1:0] REG_CFR_CFG_RESET = {12'd0, VL_WINDOW_RESET, VL_THRESH_RESET};
   localparam [REG_WORD_W-1:0] REG_LIM_CFG_RESET = {16'd0, VL_LIMIT_RESET};
-  localparam [REG_WORD_W-1:0] REG_FSC_CFG_RESET = 32'h0100_0008;
+  localparam [REG_WORD_W-1:0] REG_FSC_CFG_RESET = 32'h0100_0108;
   localparam [REG_WORD_W-1:0] REG_FSC_THR_RESET = 32'h7FFF_0100;
   localparam [REG_WORD_W-1:0] REG_ADP_CFG_RESET = 32'h0CCD_4000;
   localparam [REG_WORD_W-1:0] REG_LAMBDA_RESET = 32'h0000_8000;
