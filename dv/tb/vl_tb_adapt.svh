@@ -107,6 +107,54 @@ function automatic real round_binary32(real value);
 endfunction
 
 // ----------------------------------------------------------------------------
+// Judgement of an evaluation pair
+// ----------------------------------------------------------------------------
+localparam int JUDGED_ACCEPT   = 0;
+localparam int JUDGED_ROLLBACK = 1;
+localparam int JUDGED_REPEAT   = 2;
+
+function automatic string judged_name(int outcome);
+  case (outcome)
+    JUDGED_ACCEPT:   return "accept";
+    JUDGED_ROLLBACK: return "rollback";
+    default:         return "repeat";
+  endcase
+endfunction
+
+// Products of two binary32 values are exact in a real, so rounding each one
+// gives the binary32 result
+function automatic real drive_power(real p, int order);
+  real result = p;
+  for (int step = 2; step < order; step++) result = round_binary32(result * p);
+  return result;
+endfunction
+
+function automatic int judge_pair(bit [31:0] eref, bit [31:0] etrial, bit [31:0] pref,
+                                  bit [31:0] ptrial, int margin, int order);
+  real er = from_binary32(eref);
+  real et = from_binary32(etrial);
+  real pr = from_binary32(pref);
+  real pt = from_binary32(ptrial);
+  real change = round_binary32(pt - pr);
+  real weight_ref = 1.0;
+  real weight_trial = 1.0;
+  real factor = 1.0 + real'(margin) / real'(MARGIN_ONE);
+  real trial_side;
+  real reference_side;
+  if (change < 0.0) change = -change;
+  if (change > round_binary32(pr / 8.0)) return JUDGED_REPEAT;
+  if (pt < pr) begin
+    int exponent = 0;
+    while ($pow(2.0, real'(exponent + 1)) <= pr) exponent++;
+    weight_ref = drive_power(pr * $pow(2.0, -real'(exponent)), order);
+    weight_trial = drive_power(pt * $pow(2.0, -real'(exponent)), order);
+  end
+  trial_side = round_binary32(round_binary32(et * pr) * weight_ref);
+  reference_side = round_binary32(round_binary32(round_binary32(factor * er) * pt) * weight_trial);
+  return (trial_side > reference_side) ? JUDGED_ROLLBACK : JUDGED_ACCEPT;
+endfunction
+
+// ----------------------------------------------------------------------------
 // Spectra
 // ----------------------------------------------------------------------------
 localparam int  WELCH_SEGMENT = 4096;
@@ -327,3 +375,12 @@ localparam int  GAP_CFR_WINDOW      = 4;
 localparam int  PULSE_REACH         = 128;      // a pulse reaches this many slots ahead of its peak
 localparam int  FREEZE_CFR_THRESH   = 30000;    // above every peak, so CFR cancels nothing
 localparam int  ADAPT_SLOTS         = 40000;    // least DAC records of a short adaptation test
+localparam int  POWER_GUARD         = 8;        // a pair repeats beyond P_r/8
+localparam real FRESH_RMS           = 0.16;
+localparam int  FRESH_CFR_THRESH    = 11796;    // 0.36 of full scale, about 7 dB over the rms
+localparam int  FRESH_CFR_WINDOW    = 4;
+localparam int  FRESH_SHORT_ITERATIONS = 2;
+localparam real NARROW_MHZ          = 28.8;     // 0.06 of the sample rate
+localparam int  NARROW_SPAN         = 32;       // symbols each side, for a clean band edge
+localparam int  COLLIDE_ENABLE_AT   = 1000;
+localparam int  COLLIDE_FREEZE_AFTER = 2000;    // edges from the trial swap to the ADAPT_EN clear

@@ -104,6 +104,12 @@
 
   int        seen_accept;
   int        seen_rollback;
+  int        seen_restore;
+  bit        count_restores;
+  int        evaluations_judged;
+  int        repeats_since;
+  int        repeats_per_outcome[$];
+  int        judged_pairs;
   int        seen_iter;
   int        seen_fail;
   int        seen_reject[REASON_GAIN+1];
@@ -309,6 +315,7 @@
   task read_outcome();
     int        accept;
     int        rollback;
+    int        restore;
     int        iter;
     int        fails;
     int        rejects[REASON_GAIN+1];
@@ -320,6 +327,8 @@
     bit [31:0] ptrial;
     read_count(CNT_ACCEPT, accept);
     read_count(CNT_ROLLBACK, rollback);
+    if (count_restores) read_count(CNT_RESTORE, restore);
+    else restore = seen_restore;
     read_count(CNT_ITER, iter);
     read_count(CNT_SOLVE_FAIL, fails);
     for (int reason = REASON_CLIP; reason <= REASON_GAIN; reason++) begin
@@ -333,48 +342,55 @@
     reg_read(REG_ADP_PTRIAL, ptrial);
 
     if (fails != seen_fail) tb_error($sformatf("SOLVE_FAIL rose to %0d", fails));
-    if (accept - seen_accept + rollback - seen_rollback > 1)
-      tb_note($sformatf("%0d accepts and %0d rollbacks between two polls", accept - seen_accept,
-                        rollback - seen_rollback));
+    if (accept - seen_accept + rollback - seen_rollback + restore - seen_restore > 1)
+      tb_note($sformatf("%0d accepts, %0d rollbacks and %0d restores between two polls",
+                        accept - seen_accept, rollback - seen_rollback, restore - seen_restore));
     else if (accept != seen_accept || rollback != seen_rollback) begin
       if (new_rejects == 0 && stat[STAT_TRIAL_REASON+:4] == REASON_NONE &&
           mode_change_edge < trial_start_edge)
-        check_judgement(accept != seen_accept, eref, etrial, pref, ptrial);
+        check_judgement(accept != seen_accept ? JUDGED_ACCEPT : JUDGED_ROLLBACK, eref, etrial,
+                        pref, ptrial);
       report_outcome(accept != seen_accept, stat, eref, etrial, pref, ptrial);
+    end else if (restore != seen_restore && mode_change_edge < trial_start_edge) begin
+      check_judgement(JUDGED_REPEAT, eref, etrial, pref, ptrial);
+      repeats_since++;
+      figure($sformatf("repeat%0d", restore), $sformatf("P_r %g P_t %g after trial %0d",
+                                                        from_binary32(pref), from_binary32(ptrial),
+                                                        outcomes));
+    end
+    // every evaluation capture but the last of a trial belongs to a repeated
+    // pair, which also checks RESTORE against the engine states seen
+    if (accept != seen_accept || rollback != seen_rollback) begin
+      int evaluations = engine_entries[ENGINE_EVALUATE] - evaluations_judged;
+      evaluations_judged = engine_entries[ENGINE_EVALUATE];
+      repeats_per_outcome.push_back(evaluations - 1);
+      if (count_restores && mode_change_edge < 0 && evaluations - 1 != repeats_since)
+        tb_error($sformatf("%0d evaluation captures for one trial, but RESTORE counted %0d repeats",
+                           evaluations, repeats_since));
+      repeats_since = 0;
     end
     outcomes += accept - seen_accept + rollback - seen_rollback;
     seen_accept = accept;
     seen_rollback = rollback;
+    seen_restore = restore;
     seen_iter = iter;
     seen_fail = fails;
     seen_reject = rejects;
     last_stat = stat;
   endtask
 
-  // Rollback when E_t * P_r > (1 + MARGIN) * E_r * P_t. Outcomes within a
-  // relative 1e-5 of the boundary are left to the model.
-  function void check_judgement(bit accepted, bit [31:0] eref, bit [31:0] etrial,
-                                bit [31:0] pref, bit [31:0] ptrial);
-    real margin = real'(adp_cfg[31:16]) / real'(MARGIN_ONE);
-    real er = from_binary32(eref);
-    real et = from_binary32(etrial);
-    real pr = from_binary32(pref);
-    real pt = from_binary32(ptrial);
-    real trial_side = et * pr;
-    real reference_side = (1.0 + margin) * er * pt;
-    real change = (pt > pr) ? pt - pr : pr - pt;
-    if (change > margin / 4.0 * pr)
-      tb_error($sformatf({"trial judged although the input power changed from %g to %g, ",
-                          "beyond MARGIN/4"}, pr, pt));
-    if (trial_side - reference_side < 1.0e-5 * reference_side &&
-        reference_side - trial_side < 1.0e-5 * reference_side)
-      return;
-    if (accepted && trial_side > reference_side)
-      tb_error($sformatf("trial accepted with E_t %g P_t %g against E_r %g P_r %g, margin %g",
-                         et, pt, er, pr, margin));
-    if (!accepted && trial_side < reference_side)
-      tb_error($sformatf("trial rolled back with E_t %g P_t %g against E_r %g P_r %g, margin %g",
-                         et, pt, er, pr, margin));
+  // Outcome against the judgement rule, worked in binary32 here and again by
+  // the model from the J record and the reads before it
+  function void check_judgement(int seen, bit [31:0] eref, bit [31:0] etrial, bit [31:0] pref,
+                                bit [31:0] ptrial);
+    int margin = int'(adp_cfg[31:16]);
+    int expected = judge_pair(eref, etrial, pref, ptrial, margin, dpd_order);
+    judged_pairs++;
+    trace_record($sformatf("J %0d %s", edge_now(), judged_name(seen)));
+    if (seen != expected)
+      tb_error($sformatf({"pair judged %s, the rule gives %s: E_r %08x E_t %08x P_r %08x ",
+                          "P_t %08x MARGIN %0d K %0d"}, judged_name(seen), judged_name(expected),
+                         eref, etrial, pref, ptrial, margin, dpd_order));
   endfunction
 
   function real ratio_db(bit [31:0] energy, bit [31:0] power);
@@ -1300,14 +1316,12 @@
     int        accepts;
     int        deadline;
     real       scale = $pow(10.0, -POWER_STEP_DB / 20.0);
-    real       margin;
     real       pr;
     real       pt;
     bit [31:0] stat;
     bit [31:0] value;
     adapt_setup(ADAPT_SLOTS, 3000000);
     frame_length = 1 << frame_log2;
-    margin = real'(adp_cfg[31:16]) / real'(MARGIN_ONE);
     run_until(1000);
     adapt_enable(1'b0);
     wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_power trial");
@@ -1347,7 +1361,7 @@
     pt = from_binary32(value);
     figure("power_step", $sformatf("P_r %g P_t %g, ratio %0.2f dB", pr, pt,
                                    (pr > 0.0 && pt > 0.0) ? 10.0 * $log10(pt / pr) : 0.0));
-    if (pr - pt <= margin / 4.0 * pr)
+    if (pr - pt <= pr / real'(POWER_GUARD))
       tb_error($sformatf("P_t %g against P_r %g does not show the power step", pt, pr));
     cover_hit("pair repeated after a power change");
 
@@ -1421,4 +1435,643 @@
     if (seen_accept != 0) tb_error($sformatf("ACCEPT %0d with every evaluation disturbed",
                                              seen_accept));
     cover_hit("step halvings at the cap");
+  endtask
+
+  // ==========================================================================
+  // Fresh-symbol stimulus
+  // ==========================================================================
+  vl_symbol_stream fresh;
+  real             fresh_iteration_acpr[$];
+
+  // The amplifier's 1 dB compression sits at the 1e-4 peak of the DAC signal,
+  // taken as the CFR threshold when CFR runs and as the stream's own peak
+  // otherwise.
+  task fresh_setup(vl_carrier carriers[$], int slots, int cycles, int thresh = 0,
+                   int span = RRC_SPAN);
+    real peak;
+    foreach (carriers[c]) begin
+      modulator.add(carriers[c]);
+      trace.param($sformatf("carrier_%0d", c), $sformatf("%0.3f %0.3f", carriers[c].mhz,
+                                                          symbol_rate_mhz(carriers[c].pulse_class)));
+    end
+    carrier_block(modulator.carriers, block_centre, block_width);
+    count_restores = 1'b1;
+    fresh = new(stimulus_rng, carriers, FRESH_RMS, span);
+    source.endless = fresh;
+    peak = (thresh > 0) ? real'(thresh) / 32768.0 : fresh.peak;
+    plant.set_peak_level(peak);
+    plant.receiver.set_latency(PLANT_LATENCY);
+    plant.enabled = 1'b1;
+    long_run = 1'b1;
+
+    trace.param_int("slots", slots);
+    if (!$test$plusargs("MAX_CYCLES=")) max_cycles = cycles;
+    release_reset(6);
+    plant.describe();
+    tb_note($sformatf("fresh symbols, rms %0.4f, 1e-4 peak %0.4f, block %0.2f MHz wide at %0.2f MHz",
+                      FRESH_RMS, fresh.peak, block_width, block_centre));
+
+    if (thresh > 0) begin
+      configure_cfr(ADAPT_FRAME_LOG2, thresh, FRESH_CFR_WINDOW, 1'b1);
+      foreach (carriers[c]) if (c < num_carriers) write_carrier(c, carriers[c], 1'b1);
+      reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
+      monitor.exact_close(master.done_edge - PULSE_REACH);
+      commit_pending = 1'b1;
+      poll_state();
+      while (state_word[STATE_COMMIT_PEND] && error_count == 0) poll_for(STATE_POLL * 8);
+      commit_pending = 1'b0;
+      pulse_bank = 1 - pulse_bank;
+      pulse_valid = 1'b1;
+    end else reg_write(REG_FRAME, 32'(ADAPT_FRAME_LOG2));
+  endtask
+
+  // Runs continuous iterations until the count of judged trials, or the ACPR
+  // target once target_stop is set. Each Gram build measures the committed set
+  // it starts from, named after the trials judged so far.
+  task fresh_iterate(int count, bit target_stop, string what);
+    string name;
+    while (outcomes < count && error_count == 0) begin
+      wait_outcomes(outcomes + 1, ITERATION_TIMEOUT, what);
+      wait_window(what);
+      name = $sformatf("trials%0d", outcomes);
+      if (target_stop && acpr_seen.exists(name) && acpr_seen[name] <= ACPR_TARGET) break;
+    end
+    measure_on_gram = 1'b0;
+    name = $sformatf("trials%0d", outcomes);
+    if (!acpr_seen.exists(name)) begin
+      real acpr;
+      measure(name, acpr);
+    end
+    measure_on_gram = 1'b1;
+  endtask
+
+  // One line per judged trial: outcome, repeated pairs before it, ACPR after it
+  function void report_iterations(string what);
+    for (int index = 0; index < outcomes; index++) begin
+      string name = $sformatf("trials%0d", index + 1);
+      figure($sformatf("%s_iteration%0d", what, index + 1), $sformatf(
+             "%s, %0d repeated pairs, ACPR %s", outcome_accepted.size() > index ?
+             (outcome_accepted[index] ? "accept" : "rollback") : "?",
+             repeats_per_outcome.size() > index ? repeats_per_outcome[index] : -1,
+             acpr_seen.exists(name) ? $sformatf("%0.2f dBc", acpr_seen[name]) : "not measured"));
+    end
+  endfunction
+
+  function real best_acpr(int last, output string best);
+    real value = 0.0;
+    best = "";
+    for (int index = 1; index <= last; index++) begin
+      string name = $sformatf("trials%0d", index);
+      if (acpr_seen.exists(name) && acpr_seen[name] < value) begin
+        value = acpr_seen[name];
+        best = name;
+      end
+    end
+    return value;
+  endfunction
+
+  // The estimate of a band-limited input itself, the floor of any output figure
+  function real stream_acpr();
+    real sig_re[] = new[fresh.out_i.size()];
+    real sig_im[] = new[fresh.out_i.size()];
+    foreach (sig_re[n]) begin
+      sig_re[n] = real'(fresh.out_i[n]);
+      sig_im[n] = real'(fresh.out_q[n]);
+    end
+    return acpr_db(sig_re, sig_im, block_centre, block_width);
+  endfunction
+
+  // ==========================================================================
+  // adapt_fresh: eight-carrier composite, fresh symbols, both CFR passes
+  // ==========================================================================
+  // The full run (+FULL) gives eight iterations for -45 dBc and then holds it
+  // across a 0.5 dB drift. The short run checks the same mechanisms over two
+  // trials and one more after the drift.
+  task test_adapt_fresh();
+    real       mhz[8] = '{-40.0, -24.0, -15.0, -6.0, 5.0, 14.0, 23.0, 39.5};
+    int        classes[8] = '{2, 1, 0, 1, 1, 0, 1, 2};
+    vl_carrier carriers[$];
+    bit        full = $test$plusargs("FULL");
+    int        iterations = full ? TARGET_ITERATIONS : FRESH_SHORT_ITERATIONS;
+    int        after_drift = full ? DRIFT_ITERATIONS : 1;
+    real       acpr_identity;
+    real       acpr_best;
+    real       acpr_drift;
+    real       acpr_final;
+    string     best;
+    for (int c = 0; c < 8; c++) begin
+      vl_carrier carrier = new(mhz[c], classes[c], c % 3 != 0, 3277 + 655 * (c % 4));
+      carriers.push_back(carrier);
+    end
+    fresh_setup(carriers, full ? 1000000 : 300000, full ? 12000000 : 4000000, FRESH_CFR_THRESH);
+    run_until(edge_now() + 4 * (1 << ADAPT_FRAME_LOG2));
+    measure("identity", acpr_identity);
+    measure_on_gram = 1'b1;
+    adapt_enable(1'b1);
+    fresh_iterate(iterations, 1'b0, "adapt_fresh");
+    acpr_best = best_acpr(outcomes, best);
+    figure("acpr_best", $sformatf("%0.2f dBc in window %s, identity %0.2f dBc, %0d trials, %0d pairs repeated",
+                                  acpr_best, best, acpr_identity, outcomes, seen_restore));
+    if (seen_accept == 0) tb_error("no trial accepted on the fresh-symbol composite");
+    if (full && acpr_best > ACPR_TARGET)
+      tb_error($sformatf("ACPR %0.2f dBc at best within %0d trials, target %0.1f dBc", acpr_best,
+                         outcomes, ACPR_TARGET));
+    if (!full && acpr_best > acpr_identity - LOOP_ACPR_GAIN)
+      tb_error($sformatf("ACPR %0.2f dBc after %0d trials, %0.2f dBc with the identity set",
+                         acpr_best, outcomes, acpr_identity));
+    if (best != "")
+      trace_record($sformatf("T %s acpr %s", best,
+                             full ? $sformatf("<= %0.1f", ACPR_TARGET) : "< identity"));
+
+    plant.amplifier.drift_db = DRIFT_DB;
+    tb_note($sformatf("amplifier gain drift of %0.1f dB", DRIFT_DB));
+    measure_on_gram = 1'b0;
+    measure("drift", acpr_drift);
+    measure_on_gram = 1'b1;
+    fresh_iterate(outcomes + after_drift, 1'b0, "adapt_fresh drift");
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_fresh stop");
+    measure_on_gram = 1'b0;
+    wait_window("adapt_fresh end");
+    measure("final", acpr_final);
+    report_iterations("adapt_fresh");
+    figure("acpr_drift", $sformatf("%0.2f dBc at the drift, %0.2f dBc after %0d more trials",
+                                   acpr_drift, acpr_final, after_drift));
+    if (full) begin
+      trace_record($sformatf("T final acpr <= %0.1f", ACPR_TARGET));
+      if (acpr_final > ACPR_TARGET)
+        tb_error($sformatf("ACPR %0.2f dBc after the drift, target %0.1f dBc", acpr_final,
+                           ACPR_TARGET));
+    end else if (acpr_final > acpr_identity - LOOP_ACPR_GAIN)
+      tb_error($sformatf("ACPR %0.2f dBc after the drift, %0.2f dBc with the identity set",
+                         acpr_final, acpr_identity));
+    if (judged_pairs == 0) tb_error("no pair judged on the rule");
+    cover_hit("adaptation on fresh symbols");
+  endtask
+
+  // ==========================================================================
+  // adapt_narrow: one 9.6 Msym/s carrier at 28.8 MHz, fresh symbols
+  // ==========================================================================
+  task test_adapt_narrow();
+    vl_carrier carriers[$];
+    vl_carrier carrier = new(NARROW_MHZ, 1, 1'b0, 3277);
+    real       acpr_identity;
+    real       acpr_best;
+    string     best;
+    carriers.push_back(carrier);
+    fresh_setup(carriers, 300000, 4500000, 0, NARROW_SPAN);
+    run_until(edge_now() + 4 * (1 << ADAPT_FRAME_LOG2));
+    measure("identity", acpr_identity);
+    measure_on_gram = 1'b1;
+    adapt_enable(1'b1);
+    fresh_iterate(TARGET_ITERATIONS, 1'b1, "adapt_narrow");
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_narrow stop");
+    measure_on_gram = 1'b0;
+    acpr_best = best_acpr(outcomes, best);
+    report_iterations("adapt_narrow");
+    figure("stimulus_acpr", $sformatf("%0.2f dBc over the last block of the input stream",
+                                      stream_acpr()));
+    figure("acpr_best", $sformatf("%0.2f dBc in window %s, identity %0.2f dBc, %0d trials, %0d pairs repeated",
+                                  acpr_best, best, acpr_identity, outcomes, seen_restore));
+    if (acpr_best > ACPR_TARGET)
+      tb_error($sformatf("carrier ACPR %0.2f dBc at best within %0d trials, target %0.1f dBc",
+                         acpr_best, outcomes, ACPR_TARGET));
+    if (best != "") trace_record($sformatf("T %s acpr <= %0.1f", best, ACPR_TARGET));
+    if (judged_pairs == 0) tb_error("no pair judged on the rule");
+    cover_hit("adaptation on a narrow off-centre carrier");
+  endtask
+
+  // ==========================================================================
+  // adapt_restore: mode changes and a power step restore without a judgement
+  // ==========================================================================
+  task expect_restored(string what, int restores, int rollbacks, int halvings, int committed,
+                       bit [31:0] committed_words[COEF_ROWS*COEF_STRIDE]);
+    bit [31:0] stat;
+    poll_for(STATE_POLL * 8);
+    expect_count(CNT_RESTORE, restores + 1, {"RESTORE after ", what});
+    expect_count(CNT_ROLLBACK, rollbacks, {"ROLLBACK after ", what});
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_HALVINGS+:4] != halvings)
+      tb_error($sformatf("h is %0d after %s, was %0d", stat[STAT_HALVINGS+:4], what, halvings));
+    if (state_word[STATE_TRIAL]) tb_error({"trial still tagged after ", what});
+    if (int'(state_word[STATE_COEF_COMMIT]) != committed)
+      tb_error($sformatf("bank %0d committed after %s, was bank %0d",
+                         state_word[STATE_COEF_COMMIT], what, committed));
+    read_bank(committed);
+    if (bank_seen[committed] != committed_words)
+      tb_error({"committed set changed by ", what});
+    cover_hit({"restore without a judgement: ", what});
+  endtask
+
+  task test_adapt_restore();
+    int        restores;
+    int        rollbacks;
+    int        committed;
+    bit [31:0] stat;
+    bit [31:0] words[COEF_ROWS*COEF_STRIDE];
+    bit [31:0] value;
+    real       scale = $pow(10.0, -POWER_STEP_DB / 20.0);
+    count_restores = 1'b1;
+    adapt_setup(ADAPT_SLOTS, 9000000);
+    run_until(1000);
+
+    // one judged rollback first, so that h is not zero
+    adapt_enable(1'b0);
+    wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_restore first trial");
+    plant.receiver.noise_burst = 1'b1;
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_restore first judgement");
+    plant.receiver.noise_burst = 1'b0;
+    read_outcome();
+    adapt_disable();
+    poll_for(STATE_POLL * 4);
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_HALVINGS+:4] != 1) tb_error($sformatf("h is %0d after a forced rollback",
+                                                       stat[STAT_HALVINGS+:4]));
+
+    for (int change = 0; change < 4 && error_count == 0; change++) begin
+      string what;
+      committed = int'(state_word[STATE_COEF_COMMIT]);
+      read_bank(committed);
+      words = bank_seen[committed];
+      adapt_enable(1'b1);
+      wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_restore trial");
+      read_count(CNT_RESTORE, restores);
+      read_count(CNT_ROLLBACK, rollbacks);
+      mode_change_edge = edge_now();
+      case (change)
+        0: begin
+          what = "DPD bypass in a trial";
+          set_bypass(1'b1);
+          wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, what);
+          expect_restored(what, restores, rollbacks, 1, committed, words);
+          set_bypass(1'b0);
+          adapt_disable();
+        end
+        1: begin
+          what = "ADAPT_EN cleared in a trial";
+          adapt_disable();
+          wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, what);
+          expect_restored(what, restores, rollbacks, 1, committed, words);
+        end
+        2: begin
+          what = "carrier commit in a trial";
+          write_carrier(0, modulator.carriers[0], 1'b1);
+          reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
+          commit_pending = 1'b1;
+          wait_trial(1'b0, ITERATION_TIMEOUT, what);
+          expect_restored(what, restores, rollbacks, 1, committed, words);
+          while (state_word[STATE_COMMIT_PEND] && error_count == 0) poll_for(STATE_POLL * 8);
+          commit_pending = 1'b0;
+          pulse_bank = 1 - pulse_bank;
+          pulse_valid = 1'b1;
+          adapt_disable();
+          wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, {what, " stop"});
+        end
+        default: begin
+          what = "power step in a pair";
+          mode_change_edge = -1;
+          foreach (source.stream_i[n]) begin
+            source.stream_i[n] = shortint'(round_real(real'(source.stream_i[n]) * scale));
+            source.stream_q[n] = shortint'(round_real(real'(source.stream_q[n]) * scale));
+          end
+          wait_trial(1'b0, ITERATION_TIMEOUT, what);
+          expect_restored(what, restores, rollbacks, 1, committed, words);
+          reg_read(REG_ADP_PREF, value);
+          reg_read(REG_ADP_PTRIAL, stat);
+          figure("restore_power", $sformatf("P_r %g P_t %g", from_binary32(value),
+                                            from_binary32(stat)));
+          adapt_disable();
+          wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, {what, " stop"});
+        end
+      endcase
+      poll_for(STATE_POLL * 4);
+    end
+    figure("restore_counts", $sformatf("RESTORE %0d ROLLBACK %0d", seen_restore, seen_rollback));
+  endtask
+
+  // ==========================================================================
+  // adapt_collide: host requests judged in the cycle of an engine event
+  // ==========================================================================
+  // A probe iteration finds each engine event from back-to-back STATE reads.
+  // Each case then resets the block, replays the same iteration with the same
+  // register writes at the same edges, and lands the first access cycle of a
+  // host request on each edge of the window in which the event must lie.
+  // Engine timing does not depend on the data, so every replay meets the
+  // event at the same edge.
+  localparam int EVENT_WRITE  = 0;
+  localparam int EVENT_SWAP   = 1;
+  localparam int EVENT_ACCEPT = 2;
+  localparam int EVENT_ROLL   = 3;
+  localparam int EVENT_FREEZE = 4;
+  localparam int EVENTS       = 5;
+  localparam int HOST_SWAP    = 0;
+  localparam int HOST_COEF    = 1;
+  localparam int HOST_COMMIT  = 2;
+  localparam int HOSTS        = 3;
+
+  int collide_enable_edge;
+  int collide_event_edge[EVENTS];
+  int collide_freeze_lead;
+  int collide_call_lead;
+
+  function string event_name(int index);
+    case (index)
+      EVENT_WRITE:  return "candidate write";
+      EVENT_SWAP:   return "trial swap";
+      EVENT_ACCEPT: return "accept";
+      EVENT_ROLL:   return "rollback";
+      default:      return "freeze rollback";
+    endcase
+  endfunction
+
+  function string host_name(int index);
+    case (index)
+      HOST_SWAP: return "CMD.SWAP";
+      HOST_COEF: return "coefficient write";
+      default:   return "CMD.COMMIT";
+    endcase
+  endfunction
+
+  // Counters and watch state start again from reset
+  function void collide_forget();
+    engine = ENGINE_IDLE;
+    state_word = '0;
+    state_edge = -1;
+    foreach (engine_entries[state]) engine_entries[state] = 0;
+    candidate_due = 1'b0;
+    outcome_due = 1'b0;
+    gram_due = 1'b0;
+    seen_accept = 0;
+    seen_rollback = 0;
+    seen_restore = 0;
+    seen_iter = 0;
+    seen_fail = 0;
+    foreach (seen_reject[reason]) seen_reject[reason] = 0;
+    outcomes = 0;
+    evaluations_judged = 0;
+    repeats_since = 0;
+    mode_change_edge = -1;
+    trial_start_edge = -1;
+    trial_edge = -1000000;
+  endfunction
+
+  // Reset, the same setup writes, and ADAPT_EN set for one iteration so that
+  // the write completes at the same edge in every replay. Both banks are read
+  // before each reset, so that the trace check knows every set the engine
+  // swapped in.
+  task collide_start(bit first);
+    if (!first) begin
+      read_bank(0);
+      read_bank(1);
+      reset_pulse(4);
+      collide_forget();
+    end
+    source.position = 0;
+    master.idle_max = 0;
+    master.skip_idle = 1'b1;
+    reg_write(REG_FRAME, 32'(ADAPT_FRAME_LOG2));
+    if (plant_delay != PLANT_DELAY_RESET) reg_write(REG_CAP_CFG, 32'(plant_delay));
+    write_carrier(0, modulator.carriers[0], 1'b1);
+    if (first) begin
+      bit [31:0] word;
+      bit        err;
+      int        called;
+      run_until(COLLIDE_ENABLE_AT - 40);
+      called = edge_now();
+      master.skip_idle = 1'b1;
+      master.read(REG_ID, word, err);
+      collide_call_lead = master.done_edge - called;
+    end
+    run_until(COLLIDE_ENABLE_AT - 3);
+    master.skip_idle = 1'b1;
+    adapt_enable(1'b0);
+    if (first) collide_enable_edge = master.done_edge;
+    else if (master.done_edge != collide_enable_edge)
+      tb_error($sformatf("ADAPT_EN set at edge %0d in a replay, %0d in the probe",
+                         master.done_edge, collide_enable_edge));
+  endtask
+
+  // Back-to-back STATE reads until the condition holds; returns the completing
+  // edge of the first read that shows it
+  task dense_until(int field, int value, int timeout, string what, output int seen_edge);
+    bit [31:0] word;
+    bit        err;
+    int        limit = edge_now() + timeout;
+    seen_edge = -1;
+    while (edge_now() < limit && error_count == 0) begin
+      master.skip_idle = 1'b1;
+      master.read(REG_STATE, word, err);
+      note_state(word, master.done_edge);
+      if ((field == STATE_ENGINE && int'(word[STATE_ENGINE+:4]) == value) ||
+          (field == STATE_TRIAL && int'(word[STATE_TRIAL]) == value)) begin
+        seen_edge = master.done_edge;
+        return;
+      end
+    end
+    end_test($sformatf("%s not seen by edge %0d", what, limit));
+  endtask
+
+  // A read completing at c samples the state of an edge from c-3 to c-1, and
+  // the reads come every three edges, so the event lies in c-5 .. c-1
+  task collide_probe();
+    int seen;
+    collide_start(1'b1);
+    dense_until(STATE_ENGINE, ENGINE_WRITE, 2 * ITERATION_TIMEOUT, "candidate write", seen);
+    collide_event_edge[EVENT_WRITE] = seen;
+    dense_until(STATE_TRIAL, 1, ITERATION_TIMEOUT, "trial swap", seen);
+    collide_event_edge[EVENT_SWAP] = seen;
+    dense_until(STATE_TRIAL, 0, ITERATION_TIMEOUT, "accept", seen);
+    collide_event_edge[EVENT_ACCEPT] = seen;
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "probe end");
+    read_outcome();
+    if (seen_accept != 1) tb_error("probe trial not accepted, so the accept case cannot be placed");
+
+    // the forced rollback and the freeze rollback share the swap edge
+    collide_start(1'b0);
+    run_until(collide_event_edge[EVENT_SWAP] + 8);
+    plant.receiver.noise_burst = 1'b1;
+    dense_until(STATE_TRIAL, 0, ITERATION_TIMEOUT, "rollback", seen);
+    plant.receiver.noise_burst = 1'b0;
+    collide_event_edge[EVENT_ROLL] = seen;
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "probe rollback end");
+    read_outcome();
+    if (seen_rollback != 1) tb_error("noise burst did not roll the probe trial back");
+
+    collide_start(1'b0);
+    run_until(collide_event_edge[EVENT_SWAP] + COLLIDE_FREEZE_AFTER - 3);
+    master.skip_idle = 1'b1;
+    adapt_disable();
+    collide_freeze_lead = master.done_edge;
+    dense_until(STATE_TRIAL, 0, ITERATION_TIMEOUT, "freeze rollback", seen);
+    collide_event_edge[EVENT_FREEZE] = seen;
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "probe freeze end");
+    foreach (collide_event_edge[index])
+      figure($sformatf("collide_event%0d", index), $sformatf("%s seen in STATE at edge %0d",
+             event_name(index), collide_event_edge[index]));
+  endtask
+
+  // A transfer started with no idle cycle completes collide_call_lead edges
+  // after the call, and its first access cycle ends one edge earlier
+  task host_request(int host, int first_access, output bit err);
+    bit [11:0] addr;
+    bit [31:0] data;
+    run_until(first_access + 1 - collide_call_lead);
+    case (host)
+      HOST_SWAP: begin
+        addr = REG_CMD;
+        data = 32'h1 << CMD_SWAP;
+      end
+      HOST_COEF: begin
+        addr = coef_addr(1 - int'(state_word[STATE_COEF_COMMIT]), 1, 1);
+        data = 32'h0000_0123;
+      end
+      default: begin
+        addr = REG_CMD;
+        data = 32'h1 << CMD_COMMIT;
+      end
+    endcase
+    master.skip_idle = 1'b1;
+    master.write(addr, data, 4'hF, err);
+    if (master.done_edge - 1 != first_access)
+      tb_error($sformatf("%s first access cycle ended at edge %0d, wanted %0d", host_name(host),
+                         master.done_edge - 1, first_access));
+    if (!err) note_write(addr, data, 4'hF);
+  endtask
+
+  // Outcome of one replay: counter steps, h, and whether the committed set moved
+  task collide_case(int event_index, int host, int first_access, output int outcome);
+    bit        err;
+    bit [31:0] stat;
+    bit [31:0] words[COEF_ROWS*COEF_STRIDE];
+    int        committed;
+    int        restore;
+    int        halvings;
+    bit        moved;
+    collide_start(1'b0);
+    committed = int'(state_word[STATE_COEF_COMMIT]);
+    read_bank(committed);
+    words = bank_seen[committed];
+    if (event_index == EVENT_ROLL) begin
+      run_until(collide_event_edge[EVENT_SWAP] + 8);
+      plant.receiver.noise_burst = 1'b1;
+    end
+    if (event_index == EVENT_FREEZE) begin
+      run_until(collide_event_edge[EVENT_SWAP] + COLLIDE_FREEZE_AFTER - 3);
+      master.skip_idle = 1'b1;
+      adapt_disable();
+      if (master.done_edge != collide_freeze_lead)
+        tb_error($sformatf("ADAPT_EN cleared at edge %0d, %0d in the probe", master.done_edge,
+                           collide_freeze_lead));
+    end
+    if (host == HOST_COMMIT) mode_change_edge = first_access;
+    host_request(host, first_access, err);
+    plant.receiver.noise_burst = 1'b0;
+    if (host == HOST_COMMIT) commit_pending = !err;
+
+    // an outcome right after the request may pass between two polls
+    wait_engine(ENGINE_IDLE, 2 * ITERATION_TIMEOUT, "collide case end");
+    if (ctrl[CTRL_ADAPT_EN]) adapt_disable();
+    poll_for(STATE_POLL * 8);
+    read_outcome();
+    read_count(CNT_RESTORE, restore);
+    reg_read(REG_ADP_STAT, stat);
+    halvings = int'(stat[STAT_HALVINGS+:4]);
+    moved = int'(state_word[STATE_COEF_COMMIT]) != committed;
+    read_bank(int'(state_word[STATE_COEF_COMMIT]));
+    if (bank_seen[int'(state_word[STATE_COEF_COMMIT])] != words) moved = 1'b1;
+    while (state_word[STATE_COMMIT_PEND] && error_count == 0) poll_for(STATE_POLL * 8);
+    commit_pending = 1'b0;
+
+    // outcome code: err, accept, rollback, restore, moved, h
+    outcome = (int'(err) << 20) | (seen_accept << 16) | (seen_rollback << 12) | (restore << 8) |
+              (int'(moved) << 4) | halvings;
+    figure($sformatf("collide %s at %s", host_name(host), event_name(event_index)),
+           $sformatf("first access ends at edge %0d (STATE edge %0d): pslverr %0d ACCEPT %0d ROLLBACK %0d RESTORE %0d h %0d committed set %s",
+                     first_access, collide_event_edge[event_index], err, seen_accept,
+                     seen_rollback, restore, halvings, moved ? "moved" : "kept"));
+  endtask
+
+  // Outcomes the rule allows before and after the event, as the codes of
+  // collide_case. The event wins only when it is strictly earlier.
+  function void collide_rule(int event_index, int host, output int prior, output int later);
+    int refused = 1 << 20;
+    int accepted_set = (1 << 16) | (1 << 4);
+    int rolled = (1 << 12) | 1;
+    int restored = 1 << 8;
+    if (host != HOST_COMMIT) begin
+      case (event_index)
+        EVENT_ACCEPT: prior = refused | accepted_set;
+        EVENT_ROLL:   prior = refused | rolled;
+        EVENT_FREEZE: prior = refused | restored;
+        default:      prior = refused | accepted_set;
+      endcase
+      later = prior;
+
+      // the engine may report idle once the freeze rollback is done, and a
+      // write to the bank that held the trial is then allowed
+      if (event_index == EVENT_FREEZE && host == HOST_COEF) later = restored;
+      return;
+    end
+    case (event_index)
+      EVENT_WRITE: begin
+        prior = 0;
+        later = 0;
+      end
+      EVENT_SWAP: begin
+        prior = 0;
+        later = restored;
+      end
+      EVENT_ACCEPT: begin
+        prior = restored;
+        later = accepted_set;
+      end
+      EVENT_ROLL: begin
+        prior = restored;
+        later = rolled;
+      end
+      default: begin
+        prior = restored;
+        later = restored;
+      end
+    endcase
+  endfunction
+
+  task test_adapt_collide();
+    int first_offset = $test$plusargs("WIDE") ? -7 : -6;
+    int last_offset = $test$plusargs("WIDE") ? 1 : 0;
+    count_restores = 1'b1;
+    adapt_setup(ADAPT_SLOTS, 60000000);
+    collide_probe();
+    for (int event_index = 0; event_index < EVENTS && error_count == 0; event_index++) begin
+      for (int host = 0; host < HOSTS && error_count == 0; host++) begin
+        int  prior;
+        int  later;
+        bit  flipped = 1'b0;
+        int  flip_at = 1;
+        collide_rule(event_index, host, prior, later);
+        for (int offset = first_offset; offset <= last_offset && error_count == 0; offset++) begin
+          int outcome;
+          collide_case(event_index, host, collide_event_edge[event_index] + offset, outcome);
+          if (outcome == later && (flipped || outcome != prior)) begin
+            if (!flipped) flip_at = offset;
+            flipped = 1'b1;
+          end else if (outcome != prior || flipped)
+            tb_error($sformatf({"%s judged at edge %0d, offset %0d from the %s seen in STATE: ",
+                                "outcome %06x, the rule gives %06x before the event and %06x ",
+                                "after it"}, host_name(host),
+                               collide_event_edge[event_index] + offset, offset,
+                               event_name(event_index), outcome, prior, later));
+        end
+        if (prior != later && !flipped)
+          tb_note($sformatf("%s against the %s: the event edge was not passed", host_name(host),
+                            event_name(event_index)));
+        figure($sformatf("collide_rule %s at %s", host_name(host), event_name(event_index)),
+               prior == later ? "one outcome on every edge" :
+               $sformatf("event outcome from offset %0d", flip_at));
+        cover_hit({"collision: ", host_name(host), " with ", event_name(event_index)});
+      end
+    end
+    read_bank(0);
+    read_bank(1);
   endtask

@@ -10,6 +10,9 @@ class vl_axis_source;
   shortint           stream_q[];
   int                position;
 
+  // an endless stream replaces the loaded one when set
+  vl_symbol_stream   endless;
+
   // After each sample a gap of 1 to gap_max cycles starts with probability
   // gap_per_mille, and paused holds tvalid low
   int                gap_per_mille = 0;
@@ -58,9 +61,15 @@ class vl_axis_source;
     int phase;
     first_peak = 1'b0;
     last_peak = 1'b0;
-    if (stream_i.size() == 0) return '0;
-    i = stream_i[position%stream_i.size()];
-    q = stream_q[position%stream_i.size()];
+    if (endless != null) begin
+      bit [31:0] word = endless.sample(position);
+      i = shortint'(word[15:0]);
+      q = shortint'(word[31:16]);
+    end else if (stream_i.size() == 0) return '0;
+    else begin
+      i = stream_i[position%stream_i.size()];
+      q = stream_q[position%stream_i.size()];
+    end
     if (cluster_mode) begin
       phase = cluster_index % cluster_period;
       if (phase < cluster_peaks * cluster_spacing && phase % cluster_spacing == 0) begin

@@ -8,6 +8,7 @@ localparam int  RRC_SPAN      = 8;     // symbols each side of the pulse centre
 localparam int  NUM_CLASSES   = 4;
 localparam int  CLASS0_HALVES = 200;   // half samples per symbol at 4.8 Msym/s
 localparam real SAMPLE_MHZ    = 480.0;
+localparam real STREAM_PEAK_PROBABILITY = 1.0e-4;
 
 // Symbol rate of pulse class k is 4.8 * 2^k Msym/s
 function automatic int halves_per_symbol(int pulse_class);
@@ -150,5 +151,175 @@ class vl_modulator;
       out_i[n] = saturate16(round_real(gain * sum_i[n]));
       out_q[n] = saturate16(round_real(gain * sum_q[n]));
     end
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
+// Endless modulator
+// ----------------------------------------------------------------------------
+// Draws fresh symbols for as long as samples are asked for, so that no stretch
+// of the stream repeats. Samples are made one block at a time and kept until
+// the source has passed them. The level is fixed by the first block.
+class vl_symbol_stream;
+  vl_carrier carriers[$];
+  vl_rng     rng;
+  real       pulse[NUM_CLASSES][];
+  real       symbol_i[][$];
+  real       symbol_q[][$];
+  int        symbol_first[];
+  real       carrier_gain[];
+  real       phase0[];
+  real       gain;
+  real       scale = 1.0;
+  int        block = 8192;
+  int        first;
+  shortint   out_i[];
+  shortint   out_q[];
+  real       peak;
+  int        span;
+
+  function new(vl_rng rng, vl_carrier carriers[$], real rms, int span = RRC_SPAN);
+    real power = 0.0;
+    real sum_i[];
+    real sum_q[];
+    this.rng = rng;
+    this.carriers = carriers;
+    this.span = span;
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      int halves = halves_per_symbol(k);
+      int reach = span * halves;
+      pulse[k] = new[2 * reach + 1];
+      for (int d = -reach; d <= reach; d++) pulse[k][d+reach] = rrc_value(real'(d) / real'(halves));
+    end
+    symbol_i = new[carriers.size()];
+    symbol_q = new[carriers.size()];
+    symbol_first = new[carriers.size()];
+    carrier_gain = new[carriers.size()];
+    phase0 = new[carriers.size()];
+    foreach (carriers[c]) begin
+      symbol_first[c] = 0;
+      carrier_gain[c] = 1.0;
+      phase0[c] = rng.uniform();
+    end
+
+    // level from the first block: each carrier to its own level, then the sum to rms
+    foreach (carriers[c]) begin
+      real carrier_power = 0.0;
+      make_carrier(c, 0, block, sum_i, sum_q, 1'b1);
+      foreach (sum_i[n]) carrier_power += sum_i[n] ** 2 + sum_q[n] ** 2;
+      carrier_gain[c] = carriers[c].level / $sqrt(carrier_power / real'(block) + 1.0e-30);
+    end
+    mix(0, block, sum_i, sum_q);
+    foreach (sum_i[n]) power += sum_i[n] ** 2 + sum_q[n] ** 2;
+    gain = rms * 32768.0 / $sqrt(power / real'(block) + 1.0e-30);
+    first = 0;
+    quantize(sum_i, sum_q);
+    peak = block_peak(STREAM_PEAK_PROBABILITY);
+  endfunction
+
+  function void symbol(bit qam16, output real re, output real im);
+    if (qam16) begin
+      re = real'(2 * rng.below(4) - 3) / $sqrt(10.0);
+      im = real'(2 * rng.below(4) - 3) / $sqrt(10.0);
+    end else begin
+      re = (rng.below(2) != 0 ? 1.0 : -1.0) / $sqrt(2.0);
+      im = (rng.below(2) != 0 ? 1.0 : -1.0) / $sqrt(2.0);
+    end
+  endfunction
+
+  // Carrier c over samples start .. start+length-1, symbol k centred on half
+  // sample (k - span) * halves. Symbols behind the block are dropped.
+  function void make_carrier(int c, int start, int length, ref real out_re[], ref real out_im[],
+                             input bit keep);
+    int  pulse_class = carriers[c].pulse_class;
+    int  halves = halves_per_symbol(pulse_class);
+    int  reach = span * halves;
+    int  last_symbol = (2 * (start + length)) / halves + 2 * span + 2;
+    real cycles = real'($signed(freq_word(carriers[c].mhz))) / 4294967296.0;
+    out_re = new[length];
+    out_im = new[length];
+    while (symbol_first[c] + symbol_i[c].size() <= last_symbol) begin
+      real re;
+      real im;
+      symbol(carriers[c].qam16, re, im);
+      symbol_i[c].push_back(re);
+      symbol_q[c].push_back(im);
+    end
+
+    for (int n = 0; n < length; n++) begin
+      int  sample = start + n;
+      int  nearest = (2 * sample) / halves + span;
+      real base_i = 0.0;
+      real base_q = 0.0;
+      real turns = phase0[c] + cycles * real'(sample);
+      real angle = 2.0 * PI * (turns - $floor(turns));
+      for (int k = nearest - span - 1; k <= nearest + span + 1; k++) begin
+        int offset = 2 * sample - (k - span) * halves;
+        if (k < symbol_first[c] || offset < -reach || offset > reach) continue;
+        base_i += pulse[pulse_class][offset+reach] * symbol_i[c][k-symbol_first[c]];
+        base_q += pulse[pulse_class][offset+reach] * symbol_q[c][k-symbol_first[c]];
+      end
+      out_re[n] = carrier_gain[c] * (base_i * $cos(angle) - base_q * $sin(angle));
+      out_im[n] = carrier_gain[c] * (base_i * $sin(angle) + base_q * $cos(angle));
+    end
+
+    if (!keep) begin
+      int oldest = (2 * (start + length)) / halves - 2;
+      while (symbol_first[c] < oldest && symbol_i[c].size() > 0) begin
+        void'(symbol_i[c].pop_front());
+        void'(symbol_q[c].pop_front());
+        symbol_first[c]++;
+      end
+    end
+  endfunction
+
+  function void mix(int start, int length, ref real sum_i[], ref real sum_q[]);
+    real part_i[];
+    real part_q[];
+    sum_i = new[length];
+    sum_q = new[length];
+    foreach (sum_i[n]) begin
+      sum_i[n] = 0.0;
+      sum_q[n] = 0.0;
+    end
+    foreach (carriers[c]) begin
+      make_carrier(c, start, length, part_i, part_q, 1'b0);
+      foreach (sum_i[n]) begin
+        sum_i[n] += part_i[n];
+        sum_q[n] += part_q[n];
+      end
+    end
+  endfunction
+
+  function void quantize(ref real sum_i[], ref real sum_q[]);
+    out_i = new[sum_i.size()];
+    out_q = new[sum_i.size()];
+    foreach (sum_i[n]) begin
+      out_i[n] = saturate16(round_real(scale * gain * sum_i[n]));
+      out_q[n] = saturate16(round_real(scale * gain * sum_q[n]));
+    end
+  endfunction
+
+  function real block_peak(real probability);
+    real magnitude[] = new[out_i.size()];
+    foreach (magnitude[n])
+      magnitude[n] = $sqrt(real'(out_i[n]) ** 2 + real'(out_q[n]) ** 2) / 32768.0;
+    magnitude.rsort();
+    return magnitude[int'($floor(probability * real'(out_i.size())))];
+  endfunction
+
+  // Sample number position of the stream, made on demand. Positions only
+  // move forward, one block at a time.
+  function bit [31:0] sample(int position);
+    while (position >= first + out_i.size()) begin
+      real sum_i[];
+      real sum_q[];
+      int  start = first + out_i.size();
+      mix(start, block, sum_i, sum_q);
+      first = start;
+      quantize(sum_i, sum_q);
+    end
+    if (position < first) return '0;
+    return {out_q[position-first], out_i[position-first]};
   endfunction
 endclass

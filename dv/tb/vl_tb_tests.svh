@@ -1117,7 +1117,7 @@ class vl_tests extends vl_env;
     cover_hit("irq raised and cleared");
 
     // unmapped addresses
-    unmapped = '{12'h034, 12'h038, 12'h03C, 12'h070, 12'h07C, 12'h0B8, 12'h0FC, 12'h3FC, 12'h5FC,
+    unmapped = '{12'h034, 12'h038, 12'h03C, 12'h070, 12'h07C, 12'h0BC, 12'h0FC, 12'h3FC, 12'h5FC,
                  12'h7FC, 12'h808, 12'h80C, 12'hA00, 12'hFFC};
     unmapped.push_back(carrier_addr(num_carriers, CAR_SH_FREQ));
     unmapped.push_back(coef_addr(0, dpd_order + 1, 0));
@@ -1476,6 +1476,10 @@ class vl_tests extends vl_env;
       "adapt_reject": test_adapt_reject();
       "adapt_power": test_adapt_power();
       "adapt_halve": test_adapt_halve();
+      "adapt_fresh": test_adapt_fresh();
+      "adapt_narrow": test_adapt_narrow();
+      "adapt_restore": test_adapt_restore();
+      "adapt_collide": test_adapt_collide();
       default:       end_test({"unknown test ", test_name});
     endcase
   endtask
