@@ -302,10 +302,12 @@ class vl_symbol_stream;
 
   function real block_peak(real probability);
     real magnitude[] = new[out_i.size()];
+    int  rank;
     foreach (magnitude[n])
       magnitude[n] = $sqrt(real'(out_i[n]) ** 2 + real'(out_q[n]) ** 2) / 32768.0;
     magnitude.rsort();
-    return magnitude[int'($floor(probability * real'(out_i.size())))];
+    rank = int'($floor(probability * real'(out_i.size())));
+    return magnitude[rank];
   endfunction
 
   // Sample number position of the stream, made on demand. Positions only
