@@ -107,6 +107,7 @@
   int        seen_restore;
   bit        count_restores;
   int        evaluations_judged;
+  bit        watch_evaluations = 1'b1;
   int        repeats_since;
   int        repeats_per_outcome[$];
   int        judged_pairs;
@@ -351,6 +352,11 @@
         check_judgement(accept != seen_accept ? JUDGED_ACCEPT : JUDGED_ROLLBACK, eref, etrial,
                         pref, ptrial);
       report_outcome(accept != seen_accept, stat, eref, etrial, pref, ptrial);
+    end else if (restore != seen_restore && mode_change_edge < trial_start_edge &&
+                 watch_evaluations &&
+                 engine_entries[ENGINE_EVALUATE] - evaluations_judged - repeats_since <= 0) begin
+      tb_error($sformatf("RESTORE rose to %0d with no mode change and no evaluation capture since the last outcome",
+                         restore));
     end else if (restore != seen_restore && mode_change_edge < trial_start_edge) begin
       check_judgement(JUDGED_REPEAT, eref, etrial, pref, ptrial);
       repeats_since++;
@@ -364,7 +370,8 @@
       int evaluations = engine_entries[ENGINE_EVALUATE] - evaluations_judged;
       evaluations_judged = engine_entries[ENGINE_EVALUATE];
       repeats_per_outcome.push_back(evaluations - 1);
-      if (count_restores && mode_change_edge < 0 && evaluations - 1 != repeats_since)
+      if (count_restores && watch_evaluations && mode_change_edge < 0 &&
+          evaluations - 1 != repeats_since)
         tb_error($sformatf("%0d evaluation captures for one trial, but RESTORE counted %0d repeats",
                            evaluations, repeats_since));
       repeats_since = 0;
@@ -1688,6 +1695,8 @@
     reg_read(REG_ADP_STAT, stat);
     if (stat[STAT_HALVINGS+:4] != 1) tb_error($sformatf("h is %0d after a forced rollback",
                                                        stat[STAT_HALVINGS+:4]));
+    expect_count(CNT_ROLLBACK, 1, "ROLLBACK after a judged rollback");
+    expect_count(CNT_RESTORE, 0, "RESTORE after a judged rollback");
 
     for (int change = 0; change < 4 && error_count == 0; change++) begin
       string what;
@@ -2040,7 +2049,9 @@
   task test_adapt_collide();
     int first_offset = $test$plusargs("WIDE") ? -7 : -6;
     int last_offset = $test$plusargs("WIDE") ? 1 : 0;
+    // replays are not polled through the evaluation capture
     count_restores = 1'b1;
+    watch_evaluations = 1'b0;
     adapt_setup(ADAPT_SLOTS, 60000000);
     collide_probe();
     for (int event_index = 0; event_index < EVENTS && error_count == 0; event_index++) begin
