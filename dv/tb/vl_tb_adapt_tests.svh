@@ -108,6 +108,7 @@
   bit        count_restores;
   int        evaluations_judged;
   bit        watch_evaluations = 1'b1;
+  int        outcome_read_edge = -1;
   int        repeats_since;
   int        repeats_per_outcome[$];
   int        judged_pairs;
@@ -352,12 +353,12 @@
         check_judgement(accept != seen_accept ? JUDGED_ACCEPT : JUDGED_ROLLBACK, eref, etrial,
                         pref, ptrial);
       report_outcome(accept != seen_accept, stat, eref, etrial, pref, ptrial);
-    end else if (restore != seen_restore && mode_change_edge < trial_start_edge &&
+    end else if (restore != seen_restore && mode_change_edge < outcome_read_edge &&
                  watch_evaluations &&
                  engine_entries[ENGINE_EVALUATE] - evaluations_judged - repeats_since <= 0) begin
       tb_error($sformatf("RESTORE rose to %0d with no mode change and no evaluation capture since the last outcome",
                          restore));
-    end else if (restore != seen_restore && mode_change_edge < trial_start_edge) begin
+    end else if (restore != seen_restore && mode_change_edge < outcome_read_edge) begin
       check_judgement(JUDGED_REPEAT, eref, etrial, pref, ptrial);
       repeats_since++;
       figure($sformatf("repeat%0d", restore), $sformatf("P_r %g P_t %g after trial %0d",
@@ -380,6 +381,7 @@
     seen_accept = accept;
     seen_rollback = rollback;
     seen_restore = restore;
+    outcome_read_edge = edge_now();
     seen_iter = iter;
     seen_fail = fails;
     seen_reject = rejects;
@@ -1698,7 +1700,8 @@
     expect_count(CNT_ROLLBACK, 1, "ROLLBACK after a judged rollback");
     expect_count(CNT_RESTORE, 0, "RESTORE after a judged rollback");
 
-    for (int change = 0; change < 4 && error_count == 0; change++) begin
+    // every case runs after a failure, so that each restore is reported
+    for (int change = 0; change < 4; change++) begin
       string what;
       committed = int'(state_word[STATE_COEF_COMMIT]);
       read_bank(committed);
@@ -1746,8 +1749,15 @@
           end
           wait_trial(1'b0, ITERATION_TIMEOUT, what);
           expect_restored(what, restores, rollbacks, 1, committed, words);
-          reg_read(REG_ADP_PREF, value);
-          reg_read(REG_ADP_PTRIAL, stat);
+          begin
+            bit [31:0] eref;
+            bit [31:0] etrial;
+            reg_read(REG_ADP_EREF, eref);
+            reg_read(REG_ADP_ETRIAL, etrial);
+            reg_read(REG_ADP_PREF, value);
+            reg_read(REG_ADP_PTRIAL, stat);
+            check_judgement(JUDGED_REPEAT, eref, etrial, value, stat);
+          end
           figure("restore_power", $sformatf("P_r %g P_t %g", from_binary32(value),
                                             from_binary32(stat)));
           adapt_disable();
@@ -1820,6 +1830,7 @@
     outcomes = 0;
     evaluations_judged = 0;
     repeats_since = 0;
+    outcome_read_edge = -1;
     mode_change_edge = -1;
     trial_start_edge = -1;
     trial_edge = -1000000;
@@ -1965,7 +1976,10 @@
       run_until(collide_event_edge[EVENT_SWAP] + 8);
       plant.receiver.noise_burst = 1'b1;
     end
+    // the trial set is read while in use, as a host write may follow it
     if (event_index == EVENT_FREEZE) begin
+      run_until(collide_event_edge[EVENT_SWAP] + COLLIDE_FREEZE_AFTER / 2);
+      read_bank(1);
       run_until(collide_event_edge[EVENT_SWAP] + COLLIDE_FREEZE_AFTER - 3);
       master.skip_idle = 1'b1;
       adapt_disable();
@@ -2063,6 +2077,12 @@
         collide_rule(event_index, host, prior, later);
         for (int offset = first_offset; offset <= last_offset && error_count == 0; offset++) begin
           int outcome;
+
+          // the freeze rollback follows the ADAPT_EN write within a transfer,
+          // so a request can first be judged two edges after that write
+          if (event_index == EVENT_FREEZE &&
+              collide_event_edge[event_index] + offset < collide_freeze_lead + 2)
+            continue;
           collide_case(event_index, host, collide_event_edge[event_index] + offset, outcome);
           if (outcome == later && (flipped || outcome != prior)) begin
             if (!flipped) flip_at = offset;
