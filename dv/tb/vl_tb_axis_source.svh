@@ -10,6 +10,9 @@ class vl_axis_source;
   shortint           stream_q[];
   int                position;
 
+  // an endless stream replaces the loaded one when set
+  vl_symbol_stream   endless;
+
   // After each sample a gap of 1 to gap_max cycles starts with probability
   // gap_per_mille, and paused holds tvalid low
   int                gap_per_mille = 0;
@@ -76,8 +79,12 @@ class vl_axis_source;
       feed_base += stream_i.size();
       feed.next_block(feed_block, stream_i, stream_q);
     end
-    if (stream_i.size() == 0) return '0;
-    if (feed != null) begin
+    if (endless != null) begin
+      bit [31:0] word = endless.sample(position);
+      i = shortint'(word[15:0]);
+      q = shortint'(word[31:16]);
+    end else if (stream_i.size() == 0) return '0;
+    else if (feed != null) begin
       i = stream_i[position-feed_base];
       q = stream_q[position-feed_base];
     end else begin

@@ -1511,6 +1511,10 @@ class vl_tests extends vl_env;
       "fsc_retune":  test_fsc_retune();
       "fsc_build":   test_fsc_build();
       "fsc_papr":    test_fsc_papr();
+      "adapt_fresh": test_adapt_fresh();
+      "adapt_narrow": test_adapt_narrow();
+      "adapt_restore": test_adapt_restore();
+      "adapt_collide": test_adapt_collide();
       default:       end_test({"unknown test ", test_name});
     endcase
   endtask
