@@ -117,7 +117,7 @@
     reg_write(REG_FRAME, 32'(log2_frame));
     cfr_cfg = {12'h0, 4'(window), 16'(thresh)};
     reg_write(REG_CFR_CFG, cfr_cfg);
-    reg_write(REG_FSC_CFG, {16'(floor_level), 8'h0, 8'(weight_step)});
+    reg_write(REG_FSC_CFG, {16'(floor_level), 7'h0, 1'b1, 8'(weight_step)});
     reg_write(REG_FSC_THR, {16'(thr_max), 16'(thr_step)});
     write_ctrl_bit(CTRL_CFR_EN, 1'b1);
   endtask
