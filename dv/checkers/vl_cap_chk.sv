@@ -1,5 +1,5 @@
 // ============================================================================
-// vl_cap_chk.sv : capture handshake, read port and duration checker
+// vl_cap_chk.sv : capture handshake, read port, duration and delay checker
 // ============================================================================
 module vl_cap_chk #(
     parameter int CAP_DEPTH = 4096
@@ -20,16 +20,23 @@ module vl_cap_chk #(
     input logic        cap_rd_valid,
     input logic        cap_u_write,
     input logic        cap_f_write,
-    input logic        farrow_y_wr_en
+    input logic        farrow_y_wr_en,
+    input logic        cap_farrow_go,
+    input logic [15:0] cap_d,
+    input logic [ 5:0] corr_lag
 );
 
-  // Recording and the four passes over the capture take 5 * CAP_DEPTH
-  // cycles. The correlator, PLANT_DELAY and the binary32 programs add less
-  // than 8,000.
-  localparam int CHK_BOUND = 5 * CAP_DEPTH + 9216;
+  // Recording and up to five passes over the capture (four interpolation
+  // passes and the error pass) take about 6 * CAP_DEPTH cycles. The
+  // correlator, PLANT_DELAY and the binary32 programs add less than 12,288.
+  localparam int CHK_BOUND = 6 * CAP_DEPTH + 12288;
   localparam logic [3:0] CHK_REASON_MAX = 4'd6;
-  localparam logic signed [15:0] CHK_DELAY_MIN = -16'sd8192;  // lag 0, d = -32
-  localparam logic signed [15:0] CHK_DELAY_MAX = 16'sd7936;  // lag 63, d = 31
+  localparam int CHK_PASSES = 4;
+  localparam int CHK_STEP_LIMIT = 128;  // half a sample in Q8.8
+  localparam int CHK_STEP_STOP = 4;
+  localparam int CHK_REACH = 512;  // half a sample of fit and three steps
+  localparam logic signed [15:0] CHK_DELAY_MIN = -16'sd8448;  // lag 1, d = -33
+  localparam logic signed [15:0] CHK_DELAY_MAX = 16'sd8192;  // lag 62, d = 32
 
   // ---------------------------------------------------------------------------
   // Open capture and its age
@@ -81,6 +88,50 @@ module vl_cap_chk #(
   a_bound :
   assert property (@(posedge clk) disable iff (!rst_n) chk_open |-> (chk_age < CHK_BOUND))
   else $error("capture ran past its cycle bound");
+
+  // ---------------------------------------------------------------------------
+  // Interpolation passes and delay steps
+  // ---------------------------------------------------------------------------
+  // Once the first pass has started, d only moves by a clamped step that lies
+  // outside the stop band.
+  int          chk_passes;
+  int          chk_step;
+  logic        chk_stepping;
+  logic [15:0] chk_d_prev;
+
+  assign chk_step = int'($signed(cap_d)) - int'($signed(chk_d_prev));
+
+  always_ff @(posedge clk) chk_d_prev <= cap_d;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || seq_cap_start) begin
+      chk_passes   <= 0;
+      chk_stepping <= 1'b0;
+    end else if (cap_farrow_go) begin
+      chk_passes   <= chk_passes + 1;
+      chk_stepping <= 1'b1;
+    end
+  end
+
+  a_passes :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_farrow_go |-> (chk_passes < CHK_PASSES))
+  else $error("more than %0d interpolation passes in one capture", CHK_PASSES);
+
+  a_step_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_stepping && (cap_d != chk_d_prev)) |->
+      ((chk_step <= CHK_STEP_LIMIT) && (chk_step >= -CHK_STEP_LIMIT) &&
+       ((chk_step > CHK_STEP_STOP) || (chk_step < -CHK_STEP_STOP))))
+  else $error("delay step of %0d outside the clamp or inside the stop band", chk_step);
+
+  int chk_reach;
+
+  assign chk_reach = int'($signed(cap_delay)) - (int'(corr_lag) - 32) * 256;
+
+  a_delay_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_done |-> ((chk_reach <= CHK_REACH) && (chk_reach >= -CHK_REACH)))
+  else $error("delay %0d more than two samples from the coarse lag %0d", chk_reach, corr_lag);
 
   // ---------------------------------------------------------------------------
   // Busy

@@ -110,11 +110,21 @@ module vl_cap #(
   localparam integer CAP_TAP_OFFSET_INT = VL_CAP_RAW_PRE - 1;
   localparam [CAP_AW-1:0] CAP_TAP_OFFSET = CAP_TAP_OFFSET_INT[CAP_AW-1:0];
 
+  // Interpolation passes and delay steps, Q8.8
+  localparam integer CAP_PASSES = 4;
+  localparam integer CAP_PASS_W = 2;
+  localparam integer CAP_STEP_W = 16;
+  localparam integer CAP_PASS_LAST_INT = CAP_PASSES - 1;
+  localparam [CAP_PASS_W-1:0] CAP_PASS_LAST = CAP_PASS_LAST_INT[CAP_PASS_W-1:0];
+  localparam signed [CAP_STEP_W-1:0] CAP_STEP_LIMIT = 16'sd128;
+  localparam signed [CAP_STEP_W-1:0] CAP_STEP_STOP = 16'sd4;
+
   // Program numbers of the binary32 sequencer
-  localparam [1:0] CAP_PROG_CORR = 2'd0;
-  localparam [1:0] CAP_PROG_TAPS = 2'd1;
-  localparam [1:0] CAP_PROG_GAIN = 2'd2;
-  localparam [1:0] CAP_PROG_POWER = 2'd3;
+  localparam [2:0] CAP_PROG_CORR = 3'd0;
+  localparam [2:0] CAP_PROG_TAPS = 3'd1;
+  localparam [2:0] CAP_PROG_GAIN = 3'd2;
+  localparam [2:0] CAP_PROG_POWER = 3'd3;
+  localparam [2:0] CAP_PROG_STEP = 3'd4;
 
   // ===========================================================================
   // Input register
@@ -155,15 +165,14 @@ module vl_cap #(
   localparam [CAP_STATE_W-1:0] CAP_QUAL = 4'd6;
   localparam [CAP_STATE_W-1:0] CAP_TAPS = 4'd7;
   localparam [CAP_STATE_W-1:0] CAP_FARROW = 4'd8;
-  localparam [CAP_STATE_W-1:0] CAP_GAIN = 4'd9;
-  localparam [CAP_STATE_W-1:0] CAP_TAU = 4'd10;
-  localparam [CAP_STATE_W-1:0] CAP_TAU_DIV = 4'd11;
-  localparam [CAP_STATE_W-1:0] CAP_ERROR = 4'd12;
-  localparam [CAP_STATE_W-1:0] CAP_POWER = 4'd13;
-  localparam [CAP_STATE_W-1:0] CAP_FINISH = 4'd14;
+  localparam [CAP_STATE_W-1:0] CAP_STEP = 4'd9;
+  localparam [CAP_STATE_W-1:0] CAP_GAIN = 4'd10;
+  localparam [CAP_STATE_W-1:0] CAP_ERROR = 4'd11;
+  localparam [CAP_STATE_W-1:0] CAP_POWER = 4'd12;
+  localparam [CAP_STATE_W-1:0] CAP_FINISH = 4'd13;
 
   reg         [                   CAP_STATE_W-1:0] cap_state;
-  reg                                              cap_second;
+  reg         [                    CAP_PASS_W-1:0] cap_pass;
   reg         [                   VL_REASON_W-1:0] cap_end_reason;
 
   // settings, sampled at the start
@@ -186,7 +195,7 @@ module vl_cap #(
   reg                                              cap_corr_go;
   reg                                              cap_div_go;
   reg                                              cap_calc_go;
-  reg         [                               1:0] cap_calc_prog;
+  reg         [                               2:0] cap_calc_prog;
   reg                                              cap_farrow_go;
   reg                                              cap_err_go;
 
@@ -208,6 +217,9 @@ module vl_cap #(
   wire                                             calc_corr_weak;
   wire                                             calc_gain_low;
   wire                                             calc_gain_high;
+  wire        [                    CAP_STEP_W-1:0] calc_step;
+  wire                                             cap_step_small;
+  wire signed [                    CAP_STEP_W-1:0] cap_step;
   wire                                             farrow_done;
   wire                                             err_done;
 
@@ -248,7 +260,7 @@ module vl_cap #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cap_state        <= CAP_IDLE;
-      cap_second       <= 1'b0;
+      cap_pass         <= {CAP_PASS_W{1'b0}};
       cap_final_reason <= CAP_OK;
       cap_busy         <= 1'b0;
       cap_corr_go      <= 1'b0;
@@ -265,7 +277,7 @@ module vl_cap #(
       cap_err_go    <= 1'b0;
       case (cap_state)
         CAP_IDLE: begin
-          cap_second       <= 1'b0;
+          cap_pass         <= {CAP_PASS_W{1'b0}};
           cap_final_reason <= CAP_OK;
           if (seq_cap_start) begin
             cap_state <= CAP_RECORD;
@@ -316,7 +328,7 @@ module vl_cap #(
           end
         end
 
-        // interpolation, gain and residual delay, twice
+        // interpolation and delay steps, the last pass keeps its y
         CAP_TAPS: begin
           if (calc_done) begin
             cap_state     <= CAP_FARROW;
@@ -324,36 +336,35 @@ module vl_cap #(
           end
         end
         CAP_FARROW: begin
-          if (farrow_done) begin
+          if (farrow_done && (cap_pass == CAP_PASS_LAST)) begin
             cap_state     <= CAP_GAIN;
             cap_calc_go   <= 1'b1;
             cap_calc_prog <= CAP_PROG_GAIN;
+          end else if (farrow_done) begin
+            cap_state     <= CAP_STEP;
+            cap_calc_go   <= 1'b1;
+            cap_calc_prog <= CAP_PROG_STEP;
+          end
+        end
+        CAP_STEP: begin
+          if (calc_done && cap_step_small) begin
+            cap_state     <= CAP_GAIN;
+            cap_calc_go   <= 1'b1;
+            cap_calc_prog <= CAP_PROG_GAIN;
+          end else if (calc_done) begin
+            cap_state     <= CAP_TAPS;
+            cap_pass      <= cap_pass + 1'b1;
+            cap_calc_go   <= 1'b1;
+            cap_calc_prog <= CAP_PROG_TAPS;
           end
         end
         CAP_GAIN: begin
-          if (calc_done && !cap_second) begin
-            cap_state  <= CAP_TAU;
-            cap_err_go <= 1'b1;
-          end else if (calc_done && (calc_gain_low || calc_gain_high)) begin
+          if (calc_done && (calc_gain_low || calc_gain_high)) begin
             cap_state        <= CAP_FINISH;
             cap_final_reason <= CAP_REJ_GAIN;
           end else if (calc_done) begin
             cap_state  <= CAP_ERROR;
             cap_err_go <= 1'b1;
-          end
-        end
-        CAP_TAU: begin
-          if (err_done) begin
-            cap_state  <= CAP_TAU_DIV;
-            cap_div_go <= 1'b1;
-          end
-        end
-        CAP_TAU_DIV: begin
-          if (div_done) begin
-            cap_state     <= CAP_TAPS;
-            cap_second    <= 1'b1;
-            cap_calc_go   <= 1'b1;
-            cap_calc_prog <= CAP_PROG_TAPS;
           end
         end
 
@@ -434,12 +445,11 @@ module vl_cap #(
   wire [CAP_MAG_W-1:0] corr_mag_a;
   wire [CAP_MAG_W-1:0] corr_mag_b;
   wire [CAP_MAG_W-1:0] corr_mag_c;
-  wire [CAP_SUM_W-1:0] err_sum_a;
-  wire [CAP_SUM_W-1:0] err_sum_b;
+  wire [CAP_SUM_W-1:0] err_sum;
   wire signed [CAP_MAG_W+2:0] cap_curve;
   wire signed [CAP_D_W-1:0] cap_coarse;
-  reg [CAP_SUM_W-1:0] cap_div_num;
-  reg [CAP_SUM_W-1:0] cap_div_den;
+  wire [CAP_SUM_W-1:0] cap_div_num;
+  wire [CAP_SUM_W-1:0] cap_div_den;
 
   assign cap_curve = $signed({2'b00, cap_mag_pair}) - $signed({2'b00, corr_mag_b, 1'b0});
 
@@ -458,18 +468,14 @@ module vl_cap #(
     end
   end
 
-  always @(*) begin
-    if (cap_state == CAP_TAU_DIV) begin
-      cap_div_num = err_sum_a;
-      cap_div_den = err_sum_b;
-    end else begin
-      cap_div_num = {{(CAP_SUM_W - CAP_MAG_W - 1) {cap_mag_diff[CAP_MAG_W]}}, cap_mag_diff};
-      cap_div_den = {{(CAP_SUM_W - CAP_MAG_W - 4) {cap_curve[CAP_MAG_W+2]}}, cap_curve, 1'b0};
-    end
-  end
+  assign cap_div_num = {{(CAP_SUM_W - CAP_MAG_W - 1) {cap_mag_diff[CAP_MAG_W]}}, cap_mag_diff};
+  assign cap_div_den = {{(CAP_SUM_W - CAP_MAG_W - 4) {cap_curve[CAP_MAG_W+2]}}, cap_curve, 1'b0};
 
-  // d = l* - 32 + delta, then d - tau. The tau pass sums conj(du) * e with
-  // e = u - yg, which makes its quotient -tau.
+  // A step within the stop band ends the search with the current y. A larger
+  // one is clamped to half a sample.
+  assign cap_step = calc_step;
+  assign cap_step_small = (cap_step <= CAP_STEP_STOP) && (cap_step >= -CAP_STEP_STOP);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cap_d <= {CAP_D_W{1'b0}};
@@ -477,8 +483,10 @@ module vl_cap #(
       cap_d <= {CAP_D_W{1'b0}};
     end else if ((cap_state == CAP_DELTA) && div_done) begin
       cap_d <= cap_coarse + {{(CAP_D_W - CAP_QUOT_W) {div_quot[CAP_QUOT_W-1]}}, div_quot};
-    end else if ((cap_state == CAP_TAU_DIV) && div_done) begin
-      cap_d <= cap_d + {{(CAP_D_W - CAP_QUOT_W) {div_quot[CAP_QUOT_W-1]}}, div_quot};
+    end else if ((cap_state == CAP_STEP) && calc_done && !cap_step_small) begin
+      if (cap_step > CAP_STEP_LIMIT) cap_d <= cap_d + CAP_STEP_LIMIT;
+      else if (cap_step < -CAP_STEP_LIMIT) cap_d <= cap_d - CAP_STEP_LIMIT;
+      else cap_d <= cap_d + cap_step;
     end
   end
 
@@ -518,6 +526,18 @@ module vl_cap #(
   wire [  CAP_SUM_W-1:0] farrow_ag_re;
   wire [  CAP_SUM_W-1:0] farrow_ag_im;
   wire [  CAP_SUM_W-1:0] farrow_bg;
+  wire [  CAP_SUM_W-1:0] farrow_dd;
+  wire [  CAP_SUM_W-1:0] farrow_gg;
+  wire [  CAP_SUM_W-1:0] farrow_ud_re;
+  wire [  CAP_SUM_W-1:0] farrow_ud_im;
+  wire [  CAP_SUM_W-1:0] farrow_ug_re;
+  wire [  CAP_SUM_W-1:0] farrow_ug_im;
+  wire [  CAP_SUM_W-1:0] farrow_dg_re;
+  wire [  CAP_SUM_W-1:0] farrow_dg_im;
+  wire [  CAP_SUM_W-1:0] farrow_dy_re;
+  wire [  CAP_SUM_W-1:0] farrow_dy_im;
+  wire [  CAP_SUM_W-1:0] farrow_gy_re;
+  wire [  CAP_SUM_W-1:0] farrow_gy_im;
   wire [ CAP_TAPS_W-1:0] calc_taps;
   wire [VL_SAMPLE_W-1:0] calc_gi_re;
   wire [VL_SAMPLE_W-1:0] calc_gi_im;
@@ -576,11 +596,24 @@ module vl_cap #(
       .calc_gain_min (cap_gain_min),
       .calc_gain_max (cap_gain_max),
       .calc_mu       (cap_d[CAP_D_FRAC-1:0]),
-      .calc_energy   (err_sum_a),
+      .calc_energy   (err_sum),
+      .calc_dd       (farrow_dd),
+      .calc_gg       (farrow_gg),
+      .calc_ud_re    (farrow_ud_re),
+      .calc_ud_im    (farrow_ud_im),
+      .calc_ug_re    (farrow_ug_re),
+      .calc_ug_im    (farrow_ug_im),
+      .calc_dg_re    (farrow_dg_re),
+      .calc_dg_im    (farrow_dg_im),
+      .calc_dy_re    (farrow_dy_re),
+      .calc_dy_im    (farrow_dy_im),
+      .calc_gy_re    (farrow_gy_re),
+      .calc_gy_im    (farrow_gy_im),
       .calc_done     (calc_done),
       .calc_taps     (calc_taps),
       .calc_gi_re    (calc_gi_re),
       .calc_gi_im    (calc_gi_im),
+      .calc_step     (calc_step),
       .calc_corr_weak(calc_corr_weak),
       .calc_gain_low (calc_gain_low),
       .calc_gain_high(calc_gain_high),
@@ -608,7 +641,19 @@ module vl_cap #(
       .farrow_done     (farrow_done),
       .farrow_ag_re    (farrow_ag_re),
       .farrow_ag_im    (farrow_ag_im),
-      .farrow_bg       (farrow_bg)
+      .farrow_bg       (farrow_bg),
+      .farrow_dd       (farrow_dd),
+      .farrow_gg       (farrow_gg),
+      .farrow_ud_re    (farrow_ud_re),
+      .farrow_ud_im    (farrow_ud_im),
+      .farrow_ug_re    (farrow_ug_re),
+      .farrow_ug_im    (farrow_ug_im),
+      .farrow_dg_re    (farrow_dg_re),
+      .farrow_dg_im    (farrow_dg_im),
+      .farrow_dy_re    (farrow_dy_re),
+      .farrow_dy_im    (farrow_dy_im),
+      .farrow_gy_re    (farrow_gy_re),
+      .farrow_gy_im    (farrow_gy_im)
   );
 
   vl_cap_err #(
@@ -617,7 +662,6 @@ module vl_cap #(
       .clk          (clk),
       .rst_n        (rst_n),
       .err_start    (cap_err_go),
-      .err_tau      (~cap_second),
       .err_gi_re    (calc_gi_re),
       .err_gi_im    (calc_gi_im),
       .err_u_rd_en  (err_u_rd_en),
@@ -627,8 +671,7 @@ module vl_cap #(
       .err_y_rd_addr(err_y_rd_addr),
       .err_y_data   (cap_y_rdata),
       .err_done     (err_done),
-      .err_sum_a    (err_sum_a),
-      .err_sum_b    (err_sum_b)
+      .err_sum      (err_sum)
   );
 
   // ===========================================================================
@@ -682,7 +725,7 @@ module vl_cap #(
         cap_u_en   = farrow_u_rd_en;
         cap_u_addr = farrow_u_rd_addr;
       end
-      CAP_TAU, CAP_ERROR: begin
+      CAP_ERROR: begin
         cap_u_en   = err_u_rd_en;
         cap_u_addr = err_u_rd_addr;
       end
@@ -728,7 +771,7 @@ module vl_cap #(
         cap_y_en = farrow_y_wr_en;
         cap_y_we = farrow_y_wr_en;
       end
-      CAP_TAU, CAP_ERROR: begin
+      CAP_ERROR: begin
         cap_y_en   = err_y_rd_en;
         cap_y_addr = err_y_rd_addr;
       end

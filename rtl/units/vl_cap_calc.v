@@ -1,5 +1,5 @@
 // ============================================================================
-// vl_cap_calc.v : binary32 sequencer for capture quality and gain
+// vl_cap_calc.v : binary32 sequencer for capture quality, delay and gain
 // ============================================================================
 module vl_cap_calc (
     input wire clk,
@@ -7,7 +7,7 @@ module vl_cap_calc (
 
     // program start
     input wire       calc_start,
-    input wire [1:0] calc_prog,
+    input wire [2:0] calc_prog,
 
     // integer operands
     input wire [31:0] calc_corr_re,
@@ -22,12 +22,25 @@ module vl_cap_calc (
     input wire [ 7:0] calc_gain_max,
     input wire [ 7:0] calc_mu,
     input wire [47:0] calc_energy,
+    input wire [47:0] calc_dd,
+    input wire [47:0] calc_gg,
+    input wire [47:0] calc_ud_re,
+    input wire [47:0] calc_ud_im,
+    input wire [47:0] calc_ug_re,
+    input wire [47:0] calc_ug_im,
+    input wire [47:0] calc_dg_re,
+    input wire [47:0] calc_dg_im,
+    input wire [47:0] calc_dy_re,
+    input wire [47:0] calc_dy_im,
+    input wire [47:0] calc_gy_re,
+    input wire [47:0] calc_gy_im,
 
     // results
     output reg         calc_done,
     output reg  [63:0] calc_taps,
     output reg  [15:0] calc_gi_re,
     output reg  [15:0] calc_gi_im,
+    output reg  [15:0] calc_step,
     output reg         calc_corr_weak,
     output reg         calc_gain_low,
     output reg         calc_gain_high,
@@ -40,16 +53,18 @@ module vl_cap_calc (
   // ===========================================================================
   // Programs
   // ===========================================================================
-  localparam [1:0] CALC_PROG_CORR = 2'd0;
-  localparam [1:0] CALC_PROG_TAPS = 2'd1;
-  localparam [1:0] CALC_PROG_GAIN = 2'd2;
-  localparam [1:0] CALC_PROG_POWER = 2'd3;
+  localparam [2:0] CALC_PROG_CORR = 3'd0;
+  localparam [2:0] CALC_PROG_TAPS = 3'd1;
+  localparam [2:0] CALC_PROG_GAIN = 3'd2;
+  localparam [2:0] CALC_PROG_POWER = 3'd3;
+  localparam [2:0] CALC_PROG_STEP = 3'd4;
 
-  localparam integer CALC_PC_W = 6;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_CORR = 6'd0;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_TAPS = 6'd13;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_GAIN = 6'd34;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_POWER = 6'd59;
+  localparam integer CALC_PC_W = 8;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_CORR = 8'd0;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_TAPS = 8'd13;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_GAIN = 8'd34;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_POWER = 8'd59;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_STEP = 8'd62;
 
   // ---------------------------------------------------------------------------
   // Instruction fields: op, a, b, d
@@ -68,7 +83,7 @@ module vl_cap_calc (
   localparam [CALC_OP_W-1:0] OP_TOINT = 3'd6;  // integer result d = round(a)
   localparam [CALC_OP_W-1:0] OP_LESS = 3'd7;  // flag d = a < b, both positive
 
-  // Registers 0 to 7, constants from 16
+  // Registers 0 to 15, constants from 16
   localparam [CALC_SRC_W-1:0] R0 = 5'd0;
   localparam [CALC_SRC_W-1:0] R1 = 5'd1;
   localparam [CALC_SRC_W-1:0] R2 = 5'd2;
@@ -77,6 +92,12 @@ module vl_cap_calc (
   localparam [CALC_SRC_W-1:0] R5 = 5'd5;
   localparam [CALC_SRC_W-1:0] R6 = 5'd6;
   localparam [CALC_SRC_W-1:0] R7 = 5'd7;
+  localparam [CALC_SRC_W-1:0] R8 = 5'd8;
+  localparam [CALC_SRC_W-1:0] R9 = 5'd9;
+  localparam [CALC_SRC_W-1:0] R10 = 5'd10;
+  localparam [CALC_SRC_W-1:0] R11 = 5'd11;
+  localparam [CALC_SRC_W-1:0] R12 = 5'd12;
+  localparam [CALC_SRC_W-1:0] R13 = 5'd13;
   localparam [CALC_SRC_W-1:0] K_ONE = 5'd16;
   localparam [CALC_SRC_W-1:0] K_TWO = 5'd17;
   localparam [CALC_SRC_W-1:0] K_MU_LSB = 5'd18;
@@ -88,12 +109,13 @@ module vl_cap_calc (
   localparam [CALC_SRC_W-1:0] K_NEG_SIXTH_Q14 = 5'd24;
   localparam [CALC_SRC_W-1:0] K_GAIN_SCALE = 5'd25;
   localparam [CALC_SRC_W-1:0] K_CORR_SCALE = 5'd26;
+  localparam [CALC_SRC_W-1:0] K_NEG_STEP_SCALE = 5'd27;
 
   localparam [CALC_SRC_W-1:0] R_ENERGY = R6;
   localparam [CALC_SRC_W-1:0] R_POWER = R7;
 
-  localparam integer CALC_NUM_REGS = 8;
-  localparam integer CALC_REG_AW = 3;
+  localparam integer CALC_NUM_REGS = 16;
+  localparam integer CALC_REG_AW = 4;
   localparam [CALC_SRC_W-1:0] CALC_CONST_BASE = 5'd16;
 
   // Integer operands
@@ -109,6 +131,18 @@ module vl_cap_calc (
   localparam [CALC_SRC_W-1:0] I_GAIN_MAX = 5'd9;
   localparam [CALC_SRC_W-1:0] I_MU = 5'd10;
   localparam [CALC_SRC_W-1:0] I_ENERGY = 5'd11;
+  localparam [CALC_SRC_W-1:0] I_DD = 5'd12;
+  localparam [CALC_SRC_W-1:0] I_GG = 5'd13;
+  localparam [CALC_SRC_W-1:0] I_UD_RE = 5'd14;
+  localparam [CALC_SRC_W-1:0] I_UD_IM = 5'd15;
+  localparam [CALC_SRC_W-1:0] I_UG_RE = 5'd16;
+  localparam [CALC_SRC_W-1:0] I_UG_IM = 5'd17;
+  localparam [CALC_SRC_W-1:0] I_DG_RE = 5'd18;
+  localparam [CALC_SRC_W-1:0] I_DG_IM = 5'd19;
+  localparam [CALC_SRC_W-1:0] I_DY_RE = 5'd20;
+  localparam [CALC_SRC_W-1:0] I_DY_IM = 5'd21;
+  localparam [CALC_SRC_W-1:0] I_GY_RE = 5'd22;
+  localparam [CALC_SRC_W-1:0] I_GY_IM = 5'd23;
 
   // Integer results and flags
   localparam [CALC_DST_W-1:0] D_TAP_M1 = 5'd0;
@@ -117,6 +151,7 @@ module vl_cap_calc (
   localparam [CALC_DST_W-1:0] D_TAP_2 = 5'd3;
   localparam [CALC_DST_W-1:0] D_GI_RE = 5'd4;
   localparam [CALC_DST_W-1:0] D_GI_IM = 5'd5;
+  localparam [CALC_DST_W-1:0] D_STEP = 5'd6;
   localparam [CALC_DST_W-1:0] D_CORR_WEAK = 5'd0;
   localparam [CALC_DST_W-1:0] D_GAIN_LOW = 5'd1;
   localparam [CALC_DST_W-1:0] D_GAIN_HIGH = 5'd2;
@@ -132,18 +167,19 @@ module vl_cap_calc (
     input [CALC_SRC_W-1:0] index;
     begin
       case (index)
-        K_ONE:           calc_const = 32'h3F80_0000;  // 1
-        K_TWO:           calc_const = 32'h4000_0000;  // 2
-        K_MU_LSB:        calc_const = 32'h3B80_0000;  // 2^-8
-        K_Q14:           calc_const = 32'h4680_0000;  // 16384
-        K_NEG_Q14:       calc_const = 32'hC680_0000;  // -16384
-        K_HALF_Q14:      calc_const = 32'h4600_0000;  // 8192
-        K_NEG_HALF_Q14:  calc_const = 32'hC600_0000;  // -8192
-        K_SIXTH_Q14:     calc_const = 32'h452A_AAAB;  // 16384 / 6
-        K_NEG_SIXTH_Q14: calc_const = 32'hC52A_AAAB;  // -16384 / 6
-        K_GAIN_SCALE:    calc_const = 32'h4580_0000;  // 4096
-        K_CORR_SCALE:    calc_const = 32'h5080_0000;  // 2^34
-        default:         calc_const = {VL_FP_W{1'b0}};
+        K_ONE:            calc_const = 32'h3F80_0000;  // 1
+        K_TWO:            calc_const = 32'h4000_0000;  // 2
+        K_MU_LSB:         calc_const = 32'h3B80_0000;  // 2^-8
+        K_Q14:            calc_const = 32'h4680_0000;  // 16384
+        K_NEG_Q14:        calc_const = 32'hC680_0000;  // -16384
+        K_HALF_Q14:       calc_const = 32'h4600_0000;  // 8192
+        K_NEG_HALF_Q14:   calc_const = 32'hC600_0000;  // -8192
+        K_SIXTH_Q14:      calc_const = 32'h452A_AAAB;  // 16384 / 6
+        K_NEG_SIXTH_Q14:  calc_const = 32'hC52A_AAAB;  // -16384 / 6
+        K_GAIN_SCALE:     calc_const = 32'h4580_0000;  // 4096
+        K_CORR_SCALE:     calc_const = 32'h5080_0000;  // 2^34
+        K_NEG_STEP_SCALE: calc_const = 32'hC380_0000;  // -256
+        default:          calc_const = {VL_FP_W{1'b0}};
       endcase
     end
   endfunction
@@ -156,75 +192,185 @@ module vl_cap_calc (
     begin
       case (pc)
         // |c|^2 * 65536 < CORR_MIN * Bu * Ef
-        6'd0:  calc_rom = {OP_FROM, I_CORR_RE, NONE, R0};
-        6'd1:  calc_rom = {OP_FROM, I_CORR_IM, NONE, R1};
-        6'd2:  calc_rom = {OP_MUL, R0, R0, R0};
-        6'd3:  calc_rom = {OP_MUL, R1, R1, R1};
-        6'd4:  calc_rom = {OP_ADD, R0, R1, R0};
-        6'd5:  calc_rom = {OP_MUL, R0, K_CORR_SCALE, R0};
-        6'd6:  calc_rom = {OP_FROM, I_U_ENERGY, NONE, R1};
-        6'd7:  calc_rom = {OP_FROM, I_F_ENERGY, NONE, R2};
-        6'd8:  calc_rom = {OP_MUL, R1, R2, R1};
-        6'd9:  calc_rom = {OP_FROM, I_CORR_MIN, NONE, R2};
-        6'd10: calc_rom = {OP_MUL, R1, R2, R1};
-        6'd11: calc_rom = {OP_LESS, R0, R1, D_CORR_WEAK};
-        6'd12: calc_rom = {OP_END, NONE, NONE, NONE};
+        8'd0:  calc_rom = {OP_FROM, I_CORR_RE, NONE, R0};
+        8'd1:  calc_rom = {OP_FROM, I_CORR_IM, NONE, R1};
+        8'd2:  calc_rom = {OP_MUL, R0, R0, R0};
+        8'd3:  calc_rom = {OP_MUL, R1, R1, R1};
+        8'd4:  calc_rom = {OP_ADD, R0, R1, R0};
+        8'd5:  calc_rom = {OP_MUL, R0, K_CORR_SCALE, R0};
+        8'd6:  calc_rom = {OP_FROM, I_U_ENERGY, NONE, R1};
+        8'd7:  calc_rom = {OP_FROM, I_F_ENERGY, NONE, R2};
+        8'd8:  calc_rom = {OP_MUL, R1, R2, R1};
+        8'd9:  calc_rom = {OP_FROM, I_CORR_MIN, NONE, R2};
+        8'd10: calc_rom = {OP_MUL, R1, R2, R1};
+        8'd11: calc_rom = {OP_LESS, R0, R1, D_CORR_WEAK};
+        8'd12: calc_rom = {OP_END, NONE, NONE, NONE};
 
         // Lagrange taps of mu, Q2.14
-        6'd13: calc_rom = {OP_FROM, I_MU, NONE, R0};
-        6'd14: calc_rom = {OP_MUL, R0, K_MU_LSB, R0};
-        6'd15: calc_rom = {OP_ADD, R0, K_ONE, R1};
-        6'd16: calc_rom = {OP_SUB, R0, K_ONE, R2};
-        6'd17: calc_rom = {OP_SUB, R0, K_TWO, R3};
-        6'd18: calc_rom = {OP_MUL, R0, R2, R4};
-        6'd19: calc_rom = {OP_MUL, R4, R3, R4};
-        6'd20: calc_rom = {OP_MUL, R4, K_NEG_SIXTH_Q14, R4};
-        6'd21: calc_rom = {OP_TOINT, R4, NONE, D_TAP_M1};
-        6'd22: calc_rom = {OP_MUL, R1, R2, R5};
-        6'd23: calc_rom = {OP_MUL, R5, R3, R5};
-        6'd24: calc_rom = {OP_MUL, R5, K_HALF_Q14, R5};
-        6'd25: calc_rom = {OP_TOINT, R5, NONE, D_TAP_0};
-        6'd26: calc_rom = {OP_MUL, R1, R0, R6};
-        6'd27: calc_rom = {OP_MUL, R6, R3, R7};
-        6'd28: calc_rom = {OP_MUL, R7, K_NEG_HALF_Q14, R7};
-        6'd29: calc_rom = {OP_TOINT, R7, NONE, D_TAP_1};
-        6'd30: calc_rom = {OP_MUL, R6, R2, R6};
-        6'd31: calc_rom = {OP_MUL, R6, K_SIXTH_Q14, R6};
-        6'd32: calc_rom = {OP_TOINT, R6, NONE, D_TAP_2};
-        6'd33: calc_rom = {OP_END, NONE, NONE, NONE};
+        8'd13: calc_rom = {OP_FROM, I_MU, NONE, R0};
+        8'd14: calc_rom = {OP_MUL, R0, K_MU_LSB, R0};
+        8'd15: calc_rom = {OP_ADD, R0, K_ONE, R1};
+        8'd16: calc_rom = {OP_SUB, R0, K_ONE, R2};
+        8'd17: calc_rom = {OP_SUB, R0, K_TWO, R3};
+        8'd18: calc_rom = {OP_MUL, R0, R2, R4};
+        8'd19: calc_rom = {OP_MUL, R4, R3, R4};
+        8'd20: calc_rom = {OP_MUL, R4, K_NEG_SIXTH_Q14, R4};
+        8'd21: calc_rom = {OP_TOINT, R4, NONE, D_TAP_M1};
+        8'd22: calc_rom = {OP_MUL, R1, R2, R5};
+        8'd23: calc_rom = {OP_MUL, R5, R3, R5};
+        8'd24: calc_rom = {OP_MUL, R5, K_HALF_Q14, R5};
+        8'd25: calc_rom = {OP_TOINT, R5, NONE, D_TAP_0};
+        8'd26: calc_rom = {OP_MUL, R1, R0, R6};
+        8'd27: calc_rom = {OP_MUL, R6, R3, R7};
+        8'd28: calc_rom = {OP_MUL, R7, K_NEG_HALF_Q14, R7};
+        8'd29: calc_rom = {OP_TOINT, R7, NONE, D_TAP_1};
+        8'd30: calc_rom = {OP_MUL, R6, R2, R6};
+        8'd31: calc_rom = {OP_MUL, R6, K_SIXTH_Q14, R6};
+        8'd32: calc_rom = {OP_TOINT, R6, NONE, D_TAP_2};
+        8'd33: calc_rom = {OP_END, NONE, NONE, NONE};
 
         // gi = Bg * conj(Ag) / |Ag|^2, then |Ag| * 64 against GAIN_MIN and
         // GAIN_MAX times Bg, squared
-        6'd34: calc_rom = {OP_FROM, I_AG_RE, NONE, R0};
-        6'd35: calc_rom = {OP_FROM, I_AG_IM, NONE, R1};
-        6'd36: calc_rom = {OP_FROM, I_BG, NONE, R2};
-        6'd37: calc_rom = {OP_MUL, R0, R0, R3};
-        6'd38: calc_rom = {OP_MUL, R1, R1, R4};
-        6'd39: calc_rom = {OP_ADD, R3, R4, R3};
-        6'd40: calc_rom = {OP_RECIP, R3, NONE, R4};
-        6'd41: calc_rom = {OP_MUL, R4, R2, R4};
-        6'd42: calc_rom = {OP_MUL, R4, K_Q14, R5};
-        6'd43: calc_rom = {OP_MUL, R5, R0, R5};
-        6'd44: calc_rom = {OP_TOINT, R5, NONE, D_GI_RE};
-        6'd45: calc_rom = {OP_MUL, R4, K_NEG_Q14, R5};
-        6'd46: calc_rom = {OP_MUL, R5, R1, R5};
-        6'd47: calc_rom = {OP_TOINT, R5, NONE, D_GI_IM};
-        6'd48: calc_rom = {OP_MUL, R2, R2, R2};
-        6'd49: calc_rom = {OP_MUL, R3, K_GAIN_SCALE, R3};
-        6'd50: calc_rom = {OP_FROM, I_GAIN_MIN, NONE, R5};
-        6'd51: calc_rom = {OP_MUL, R5, R5, R5};
-        6'd52: calc_rom = {OP_MUL, R5, R2, R5};
-        6'd53: calc_rom = {OP_LESS, R3, R5, D_GAIN_LOW};
-        6'd54: calc_rom = {OP_FROM, I_GAIN_MAX, NONE, R6};
-        6'd55: calc_rom = {OP_MUL, R6, R6, R6};
-        6'd56: calc_rom = {OP_MUL, R6, R2, R6};
-        6'd57: calc_rom = {OP_LESS, R6, R3, D_GAIN_HIGH};
-        6'd58: calc_rom = {OP_END, NONE, NONE, NONE};
+        8'd34: calc_rom = {OP_FROM, I_AG_RE, NONE, R0};
+        8'd35: calc_rom = {OP_FROM, I_AG_IM, NONE, R1};
+        8'd36: calc_rom = {OP_FROM, I_BG, NONE, R2};
+        8'd37: calc_rom = {OP_MUL, R0, R0, R3};
+        8'd38: calc_rom = {OP_MUL, R1, R1, R4};
+        8'd39: calc_rom = {OP_ADD, R3, R4, R3};
+        8'd40: calc_rom = {OP_RECIP, R3, NONE, R4};
+        8'd41: calc_rom = {OP_MUL, R4, R2, R4};
+        8'd42: calc_rom = {OP_MUL, R4, K_Q14, R5};
+        8'd43: calc_rom = {OP_MUL, R5, R0, R5};
+        8'd44: calc_rom = {OP_TOINT, R5, NONE, D_GI_RE};
+        8'd45: calc_rom = {OP_MUL, R4, K_NEG_Q14, R5};
+        8'd46: calc_rom = {OP_MUL, R5, R1, R5};
+        8'd47: calc_rom = {OP_TOINT, R5, NONE, D_GI_IM};
+        8'd48: calc_rom = {OP_MUL, R2, R2, R2};
+        8'd49: calc_rom = {OP_MUL, R3, K_GAIN_SCALE, R3};
+        8'd50: calc_rom = {OP_FROM, I_GAIN_MIN, NONE, R5};
+        8'd51: calc_rom = {OP_MUL, R5, R5, R5};
+        8'd52: calc_rom = {OP_MUL, R5, R2, R5};
+        8'd53: calc_rom = {OP_LESS, R3, R5, D_GAIN_LOW};
+        8'd54: calc_rom = {OP_FROM, I_GAIN_MAX, NONE, R6};
+        8'd55: calc_rom = {OP_MUL, R6, R6, R6};
+        8'd56: calc_rom = {OP_MUL, R6, R2, R6};
+        8'd57: calc_rom = {OP_LESS, R6, R3, D_GAIN_HIGH};
+        8'd58: calc_rom = {OP_END, NONE, NONE, NONE};
 
         // E and P, exact integers to binary32
-        6'd59:   calc_rom = {OP_FROM, I_ENERGY, NONE, R_ENERGY};
-        6'd60:   calc_rom = {OP_FROM, I_BG, NONE, R_POWER};
-        6'd61:   calc_rom = {OP_END, NONE, NONE, NONE};
+        8'd59: calc_rom = {OP_FROM, I_ENERGY, NONE, R_ENERGY};
+        8'd60: calc_rom = {OP_FROM, I_BG, NONE, R_POWER};
+        8'd61: calc_rom = {OP_END, NONE, NONE, NONE};
+
+        // Delay step of the fit y = G u + H du + K g with g eliminated
+        // first, q = 1/(Q+1)
+        8'd62: calc_rom = {OP_FROM, I_GG, NONE, R0};
+        8'd63: calc_rom = {OP_ADD, R0, K_ONE, R0};
+        8'd64: calc_rom = {OP_RECIP, R0, NONE, R0};
+        8'd65: calc_rom = {OP_FROM, I_UG_RE, NONE, R1};
+        8'd66: calc_rom = {OP_FROM, I_UG_IM, NONE, R2};
+        8'd67: calc_rom = {OP_FROM, I_DG_RE, NONE, R3};
+        8'd68: calc_rom = {OP_FROM, I_DG_IM, NONE, R4};
+
+        // s11 = P - |b|^2 q
+        8'd69: calc_rom = {OP_MUL, R1, R1, R5};
+        8'd70: calc_rom = {OP_MUL, R2, R2, R6};
+        8'd71: calc_rom = {OP_ADD, R5, R6, R5};
+        8'd72: calc_rom = {OP_MUL, R5, R0, R5};
+        8'd73: calc_rom = {OP_FROM, I_BG, NONE, R6};
+        8'd74: calc_rom = {OP_SUB, R6, R5, R5};
+
+        // r = 1/(D - |c|^2 q + 1)
+        8'd75: calc_rom = {OP_MUL, R3, R3, R6};
+        8'd76: calc_rom = {OP_MUL, R4, R4, R7};
+        8'd77: calc_rom = {OP_ADD, R6, R7, R6};
+        8'd78: calc_rom = {OP_MUL, R6, R0, R6};
+        8'd79: calc_rom = {OP_FROM, I_DD, NONE, R7};
+        8'd80: calc_rom = {OP_SUB, R7, R6, R6};
+        8'd81: calc_rom = {OP_ADD, R6, K_ONE, R6};
+        8'd82: calc_rom = {OP_RECIP, R6, NONE, R6};
+        8'd83: calc_rom = {OP_MUL, R5, R6, R5};
+
+        // w = v3 q
+        8'd84: calc_rom = {OP_FROM, I_GY_RE, NONE, R7};
+        8'd85: calc_rom = {OP_FROM, I_GY_IM, NONE, R8};
+        8'd86: calc_rom = {OP_MUL, R7, R0, R7};
+        8'd87: calc_rom = {OP_MUL, R8, R0, R8};
+
+        // s = r (a - q b conj(c))
+        8'd88:  calc_rom = {OP_MUL, R1, R3, R9};
+        8'd89:  calc_rom = {OP_MUL, R2, R4, R10};
+        8'd90:  calc_rom = {OP_ADD, R9, R10, R9};
+        8'd91:  calc_rom = {OP_MUL, R2, R3, R10};
+        8'd92:  calc_rom = {OP_MUL, R1, R4, R11};
+        8'd93:  calc_rom = {OP_SUB, R10, R11, R10};
+        8'd94:  calc_rom = {OP_MUL, R9, R0, R9};
+        8'd95:  calc_rom = {OP_MUL, R10, R0, R10};
+        8'd96:  calc_rom = {OP_FROM, I_UD_RE, NONE, R11};
+        8'd97:  calc_rom = {OP_SUB, R11, R9, R9};
+        8'd98:  calc_rom = {OP_FROM, I_UD_IM, NONE, R11};
+        8'd99:  calc_rom = {OP_SUB, R11, R10, R10};
+        8'd100: calc_rom = {OP_MUL, R9, R6, R9};
+        8'd101: calc_rom = {OP_MUL, R10, R6, R10};
+
+        // w1 = v1 - b w
+        8'd102: calc_rom = {OP_MUL, R1, R7, R11};
+        8'd103: calc_rom = {OP_MUL, R2, R8, R12};
+        8'd104: calc_rom = {OP_SUB, R11, R12, R11};
+        8'd105: calc_rom = {OP_FROM, I_AG_RE, NONE, R12};
+        8'd106: calc_rom = {OP_SUB, R12, R11, R11};
+        8'd107: calc_rom = {OP_MUL, R1, R8, R12};
+        8'd108: calc_rom = {OP_MUL, R2, R7, R13};
+        8'd109: calc_rom = {OP_ADD, R12, R13, R12};
+        8'd110: calc_rom = {OP_FROM, I_AG_IM, NONE, R13};
+        8'd111: calc_rom = {OP_SUB, R13, R12, R12};
+
+        // w2 = v2 - c w
+        8'd112: calc_rom = {OP_MUL, R3, R7, R1};
+        8'd113: calc_rom = {OP_MUL, R4, R8, R2};
+        8'd114: calc_rom = {OP_SUB, R1, R2, R1};
+        8'd115: calc_rom = {OP_FROM, I_DY_RE, NONE, R2};
+        8'd116: calc_rom = {OP_SUB, R2, R1, R1};
+        8'd117: calc_rom = {OP_MUL, R3, R8, R2};
+        8'd118: calc_rom = {OP_MUL, R4, R7, R3};
+        8'd119: calc_rom = {OP_ADD, R2, R3, R2};
+        8'd120: calc_rom = {OP_FROM, I_DY_IM, NONE, R3};
+        8'd121: calc_rom = {OP_SUB, R3, R2, R2};
+
+        // m = w1 - s w2
+        8'd122: calc_rom = {OP_MUL, R9, R1, R3};
+        8'd123: calc_rom = {OP_MUL, R10, R2, R4};
+        8'd124: calc_rom = {OP_SUB, R3, R4, R3};
+        8'd125: calc_rom = {OP_SUB, R11, R3, R3};
+        8'd126: calc_rom = {OP_MUL, R9, R2, R4};
+        8'd127: calc_rom = {OP_MUL, R10, R1, R7};
+        8'd128: calc_rom = {OP_ADD, R4, R7, R4};
+        8'd129: calc_rom = {OP_SUB, R12, R4, R4};
+
+        // n = s11 r w2 - conj(s) w1
+        8'd130: calc_rom = {OP_MUL, R9, R11, R7};
+        8'd131: calc_rom = {OP_MUL, R10, R12, R8};
+        8'd132: calc_rom = {OP_ADD, R7, R8, R7};
+        8'd133: calc_rom = {OP_MUL, R5, R1, R8};
+        8'd134: calc_rom = {OP_SUB, R8, R7, R7};
+        8'd135: calc_rom = {OP_MUL, R9, R12, R8};
+        8'd136: calc_rom = {OP_MUL, R10, R11, R13};
+        8'd137: calc_rom = {OP_SUB, R8, R13, R8};
+        8'd138: calc_rom = {OP_MUL, R5, R2, R13};
+        8'd139: calc_rom = {OP_SUB, R13, R8, R8};
+
+        // step = -256 Re(n conj(m)) / |m|^2
+        8'd140:  calc_rom = {OP_MUL, R7, R3, R7};
+        8'd141:  calc_rom = {OP_MUL, R8, R4, R8};
+        8'd142:  calc_rom = {OP_ADD, R7, R8, R7};
+        8'd143:  calc_rom = {OP_MUL, R3, R3, R3};
+        8'd144:  calc_rom = {OP_MUL, R4, R4, R4};
+        8'd145:  calc_rom = {OP_ADD, R3, R4, R3};
+        8'd146:  calc_rom = {OP_RECIP, R3, NONE, R3};
+        8'd147:  calc_rom = {OP_MUL, R7, R3, R7};
+        8'd148:  calc_rom = {OP_MUL, R7, K_NEG_STEP_SCALE, R7};
+        8'd149:  calc_rom = {OP_TOINT, R7, NONE, D_STEP};
+        8'd150:  calc_rom = {OP_END, NONE, NONE, NONE};
         default: calc_rom = {OP_END, NONE, NONE, NONE};
       endcase
     end
@@ -293,6 +439,7 @@ module vl_cap_calc (
               CALC_PROG_TAPS:  calc_pc <= CALC_ENTRY_TAPS;
               CALC_PROG_GAIN:  calc_pc <= CALC_ENTRY_GAIN;
               CALC_PROG_POWER: calc_pc <= CALC_ENTRY_POWER;
+              CALC_PROG_STEP:  calc_pc <= CALC_ENTRY_STEP;
               default:         calc_pc <= CALC_ENTRY_POWER;
             endcase
           end
@@ -356,6 +503,18 @@ module vl_cap_calc (
         I_GAIN_MAX: calc_int_operand = {{(CALC_INT_W - 8) {1'b0}}, calc_gain_max};
         I_MU:       calc_int_operand = {{(CALC_INT_W - 8) {1'b0}}, calc_mu};
         I_ENERGY:   calc_int_operand = calc_energy;
+        I_DD:       calc_int_operand = calc_dd;
+        I_GG:       calc_int_operand = calc_gg;
+        I_UD_RE:    calc_int_operand = calc_ud_re;
+        I_UD_IM:    calc_int_operand = calc_ud_im;
+        I_UG_RE:    calc_int_operand = calc_ug_re;
+        I_UG_IM:    calc_int_operand = calc_ug_im;
+        I_DG_RE:    calc_int_operand = calc_dg_re;
+        I_DG_IM:    calc_int_operand = calc_dg_im;
+        I_DY_RE:    calc_int_operand = calc_dy_re;
+        I_DY_IM:    calc_int_operand = calc_dy_im;
+        I_GY_RE:    calc_int_operand = calc_gy_re;
+        I_GY_IM:    calc_int_operand = calc_gy_im;
         default:    calc_int_operand = {CALC_INT_W{1'b0}};
       endcase
     end
@@ -434,6 +593,7 @@ module vl_cap_calc (
       calc_taps      <= {CALC_NUM_TAPS * CALC_OUT_W{1'b0}};
       calc_gi_re     <= {CALC_OUT_W{1'b0}};
       calc_gi_im     <= {CALC_OUT_W{1'b0}};
+      calc_step      <= {CALC_OUT_W{1'b0}};
       calc_corr_weak <= 1'b0;
       calc_gain_low  <= 1'b0;
       calc_gain_high <= 1'b0;
@@ -445,6 +605,7 @@ module vl_cap_calc (
         D_TAP_2:  calc_taps[3*CALC_OUT_W+:CALC_OUT_W] <= calc_int_y;
         D_GI_RE:  calc_gi_re <= calc_int_y;
         D_GI_IM:  calc_gi_im <= calc_int_y;
+        D_STEP:   calc_step <= calc_int_y;
         default:  ;
       endcase
     end else if (calc_write && (calc_op == OP_LESS)) begin

@@ -1,5 +1,5 @@
 // ============================================================================
-// vl_cap_err.v : normalized error pass for residual delay and power
+// vl_cap_err.v : normalized error and error power pass
 // ============================================================================
 module vl_cap_err #(
     parameter integer CAP_DEPTH = 4096
@@ -8,7 +8,6 @@ module vl_cap_err #(
     input wire rst_n,
 
     input wire        err_start,
-    input wire        err_tau,
     input wire [15:0] err_gi_re,
     input wire [15:0] err_gi_im,
 
@@ -20,10 +19,9 @@ module vl_cap_err #(
     output wire [13:0] err_y_rd_addr,
     input  wire [31:0] err_y_data,
 
-    // Re(sum conj(du) * e) and sum |du|^2, or sum |e|^2, held from err_done
+    // sum |e|^2, held from err_done
     output reg         err_done,
-    output wire [47:0] err_sum_a,
-    output wire [47:0] err_sum_b
+    output wire [47:0] err_sum
 );
 
   `include "vl_defs.vh"
@@ -35,17 +33,16 @@ module vl_cap_err #(
   localparam integer ERR_IQ_W = 2 * VL_SAMPLE_W;
   localparam integer ERR_DRAIN = 10;
 
-  // u runs one index ahead of y and u[n+1] arrives with y[n]. The residual
-  // delay needs u[n+1] and stops one sample short of the processing range.
+  // u runs one index ahead of y, so u[n] arrives one cycle after y[n] is
+  // requested and the two meet in stage 2.
   localparam integer ERR_U_FIRST_INT = VL_CAP_HIST - 1;
-  localparam integer ERR_LAST_POWER_INT = CAP_DEPTH + 1;
+  localparam integer ERR_LAST_STEP_INT = CAP_DEPTH + 1;
 
   localparam [ERR_AW-1:0] ERR_U_FIRST = ERR_U_FIRST_INT[ERR_AW-1:0];
   localparam [ERR_AW-1:0] ERR_Y_FIRST = VL_CAP_HIST[ERR_AW-1:0];
   localparam [ERR_AW-1:0] ERR_FIRST_Y_STEP = 2;
   localparam [ERR_AW-1:0] ERR_LAST_U_STEP = CAP_DEPTH[ERR_AW-1:0];
-  localparam [ERR_AW-1:0] ERR_LAST_STEP_TAU = CAP_DEPTH[ERR_AW-1:0];
-  localparam [ERR_AW-1:0] ERR_LAST_STEP_POWER = ERR_LAST_POWER_INT[ERR_AW-1:0];
+  localparam [ERR_AW-1:0] ERR_LAST_STEP = ERR_LAST_STEP_INT[ERR_AW-1:0];
   localparam [ERR_AW-1:0] ERR_DRAIN_END = ERR_DRAIN[ERR_AW-1:0];
 
   localparam integer ERR_PROD_W = 2 * VL_SAMPLE_W;
@@ -83,24 +80,20 @@ module vl_cap_err #(
   localparam [ERR_STATE_W-1:0] ERR_FLUSH = 2'd2;
 
   reg  [ERR_STATE_W-1:0] err_state;
-  reg                    err_tau_mode;
   reg  [     ERR_AW-1:0] err_cnt;
   reg  [     ERR_AW-1:0] err_u_addr;
   reg  [     ERR_AW-1:0] err_y_addr;
-  wire [     ERR_AW-1:0] err_last_step;
   wire                   err_clear;
 
   assign err_clear = (err_state == ERR_IDLE) && err_start;
-  assign err_last_step = err_tau_mode ? ERR_LAST_STEP_TAU : ERR_LAST_STEP_POWER;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_state    <= ERR_IDLE;
-      err_tau_mode <= 1'b0;
-      err_cnt      <= {ERR_AW{1'b0}};
-      err_u_addr   <= {ERR_AW{1'b0}};
-      err_y_addr   <= {ERR_AW{1'b0}};
-      err_done     <= 1'b0;
+      err_state  <= ERR_IDLE;
+      err_cnt    <= {ERR_AW{1'b0}};
+      err_u_addr <= {ERR_AW{1'b0}};
+      err_y_addr <= {ERR_AW{1'b0}};
+      err_done   <= 1'b0;
     end else begin
       err_done <= 1'b0;
       case (err_state)
@@ -108,16 +101,13 @@ module vl_cap_err #(
           err_cnt    <= {ERR_AW{1'b0}};
           err_u_addr <= ERR_U_FIRST;
           err_y_addr <= ERR_Y_FIRST;
-          if (err_start) begin
-            err_state    <= ERR_RUN;
-            err_tau_mode <= err_tau;
-          end
+          if (err_start) err_state <= ERR_RUN;
         end
         ERR_RUN: begin
           err_cnt <= err_cnt + 1'b1;
           if (err_u_rd_en) err_u_addr <= err_u_addr + 1'b1;
           if (err_y_rd_en) err_y_addr <= err_y_addr + 1'b1;
-          if (err_cnt == err_last_step) begin
+          if (err_cnt == ERR_LAST_STEP) begin
             err_state <= ERR_FLUSH;
             err_cnt   <= {ERR_AW{1'b0}};
           end
@@ -179,18 +169,16 @@ module vl_cap_err #(
   end
 
   // ===========================================================================
-  // u[n-1], u[n], u[n+1] and y[n]
+  // u[n] and y[n]
   // ===========================================================================
   reg [ERR_IQ_W-1:0] err_u_next_s1;
   reg [ERR_IQ_W-1:0] err_u_cur_s1;
-  reg [ERR_IQ_W-1:0] err_u_prev_s1;
   reg [ERR_IQ_W-1:0] err_y_s1;
 
   always @(posedge clk) begin
     if (err_step_s0) begin
       err_u_next_s1 <= err_u_data;
       err_u_cur_s1  <= err_u_next_s1;
-      err_u_prev_s1 <= err_u_cur_s1;
     end
     err_y_s1 <= err_y_data;
   end
@@ -246,53 +234,16 @@ module vl_cap_err #(
   end
 
   // ===========================================================================
-  // u and du alongside
+  // u alongside
   // ===========================================================================
-  wire signed [VL_SAMPLE_W-1:0] err_un_re;
-  wire signed [VL_SAMPLE_W-1:0] err_un_im;
-  wire signed [VL_SAMPLE_W-1:0] err_up_re;
-  wire signed [VL_SAMPLE_W-1:0] err_up_im;
-  wire signed [  VL_SAMPLE_W:0] err_d2_re;
-  wire signed [  VL_SAMPLE_W:0] err_d2_im;
-  wire        [VL_SAMPLE_W-1:0] err_du_re;
-  wire        [VL_SAMPLE_W-1:0] err_du_im;
-  wire                          err_d2_re_unused;
-  wire                          err_d2_im_unused;
+  reg [ERR_IQ_W-1:0] err_u_s2;
+  reg [ERR_IQ_W-1:0] err_u_s3;
+  reg [ERR_IQ_W-1:0] err_u_s4;
 
-  reg signed  [VL_SAMPLE_W-1:0] err_du_re_s2;
-  reg signed  [VL_SAMPLE_W-1:0] err_du_im_s2;
-  reg signed  [VL_SAMPLE_W-1:0] err_du_re_s3;
-  reg signed  [VL_SAMPLE_W-1:0] err_du_im_s3;
-  reg signed  [VL_SAMPLE_W-1:0] err_du_re_s4;
-  reg signed  [VL_SAMPLE_W-1:0] err_du_im_s4;
-  reg signed  [VL_SAMPLE_W-1:0] err_du_re_s5;
-  reg signed  [VL_SAMPLE_W-1:0] err_du_im_s5;
-  reg         [   ERR_IQ_W-1:0] err_u_s2;
-  reg         [   ERR_IQ_W-1:0] err_u_s3;
-  reg         [   ERR_IQ_W-1:0] err_u_s4;
-
-  assign err_un_re = err_u_next_s1[VL_SAMPLE_W-1:0];
-  assign err_un_im = err_u_next_s1[ERR_IQ_W-1:VL_SAMPLE_W];
-  assign err_up_re = err_u_prev_s1[VL_SAMPLE_W-1:0];
-  assign err_up_im = err_u_prev_s1[ERR_IQ_W-1:VL_SAMPLE_W];
-  assign err_d2_re = err_un_re - err_up_re;
-  assign err_d2_im = err_un_im - err_up_im;
-  assign {err_du_re, err_d2_re_unused} = err_d2_re;
-  assign {err_du_im, err_d2_im_unused} = err_d2_im;
-
-  // du = (u[n+1] - u[n-1]) / 2, rounded down to fit the multiplier
   always @(posedge clk) begin
-    err_du_re_s2 <= err_du_re;
-    err_du_im_s2 <= err_du_im;
-    err_du_re_s3 <= err_du_re_s2;
-    err_du_im_s3 <= err_du_im_s2;
-    err_du_re_s4 <= err_du_re_s3;
-    err_du_im_s4 <= err_du_im_s3;
-    err_du_re_s5 <= err_du_re_s4;
-    err_du_im_s5 <= err_du_im_s4;
-    err_u_s2     <= err_u_cur_s1;
-    err_u_s3     <= err_u_s2;
-    err_u_s4     <= err_u_s3;
+    err_u_s2 <= err_u_cur_s1;
+    err_u_s3 <= err_u_s2;
+    err_u_s4 <= err_u_s3;
   end
 
   // e = sat16(u - yg)
@@ -317,54 +268,29 @@ module vl_cap_err #(
   end
 
   // ===========================================================================
-  // Sums
+  // Sum
   // ===========================================================================
-  wire signed [VL_SAMPLE_W-1:0] err_left_re;
-  wire signed [VL_SAMPLE_W-1:0] err_left_im;
-
-  reg signed  [ ERR_PROD_W-1:0] err_m_re_s6;
-  reg signed  [ ERR_PROD_W-1:0] err_m_im_s6;
-  reg signed  [ ERR_PROD_W-1:0] err_dd_re_s6;
-  reg signed  [ ERR_PROD_W-1:0] err_dd_im_s6;
-  reg signed  [  ERR_SUM_W-1:0] err_a_s7;
-  reg         [  ERR_SUM_W-1:0] err_b_s7;
-
-  assign err_left_re = err_tau_mode ? err_du_re_s5 : err_e_re_s5;
-  assign err_left_im = err_tau_mode ? err_du_im_s5 : err_e_im_s5;
+  reg signed [ERR_PROD_W-1:0] err_m_re_s6;
+  reg signed [ERR_PROD_W-1:0] err_m_im_s6;
+  reg        [ ERR_SUM_W-1:0] err_a_s7;
 
   always @(posedge clk) begin
-    err_m_re_s6  <= err_left_re * err_e_re_s5;
-    err_m_im_s6  <= err_left_im * err_e_im_s5;
-    err_dd_re_s6 <= err_du_re_s5 * err_du_re_s5;
-    err_dd_im_s6 <= err_du_im_s5 * err_du_im_s5;
-    err_a_s7     <= err_m_re_s6 + err_m_im_s6;
-    err_b_s7     <= {1'b0, err_dd_re_s6} + {1'b0, err_dd_im_s6};
+    err_m_re_s6 <= err_e_re_s5 * err_e_re_s5;
+    err_m_im_s6 <= err_e_im_s5 * err_e_im_s5;
+    err_a_s7    <= {1'b0, err_m_re_s6} + {1'b0, err_m_im_s6};
   end
-
-  vl_cap_acc #(
-      .IN_W (ERR_SUM_W),
-      .ACC_W(ERR_ACC_W),
-      .LO_W (ERR_ACC_W / 2)
-  ) u_sum_a (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .acc_clear(err_clear),
-      .acc_en   (err_ev_s7),
-      .acc_in   (err_a_s7),
-      .acc_sum  (err_sum_a)
-  );
 
   vl_cap_acc #(
       .IN_W (ERR_SUM_W + 1),
       .ACC_W(ERR_ACC_W),
       .LO_W (ERR_ACC_W / 2)
-  ) u_sum_b (
+  ) u_sum (
       .clk      (clk),
       .rst_n    (rst_n),
       .acc_clear(err_clear),
       .acc_en   (err_ev_s7),
-      .acc_in   ({1'b0, err_b_s7}),
-      .acc_sum  (err_sum_b)
+      .acc_in   ({1'b0, err_a_s7}),
+      .acc_sum  (err_sum)
   );
 
 endmodule

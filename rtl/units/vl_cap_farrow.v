@@ -1,5 +1,5 @@
 // ============================================================================
-// vl_cap_farrow.v : cubic Lagrange interpolation pass and gain sums
+// vl_cap_farrow.v : cubic Lagrange interpolation pass and fit sums
 // ============================================================================
 module vl_cap_farrow #(
     parameter integer CAP_DEPTH = 4096
@@ -22,11 +22,23 @@ module vl_cap_farrow #(
     output wire [13:0] farrow_y_wr_addr,
     output wire [31:0] farrow_y_wr_data,
 
-    // Ag and Bg over the processing range, held from farrow_done
+    // sums over the processing range, held from farrow_done
     output reg         farrow_done,
     output wire [47:0] farrow_ag_re,
     output wire [47:0] farrow_ag_im,
-    output wire [47:0] farrow_bg
+    output wire [47:0] farrow_bg,
+    output wire [47:0] farrow_dd,
+    output wire [47:0] farrow_gg,
+    output wire [47:0] farrow_ud_re,
+    output wire [47:0] farrow_ud_im,
+    output wire [47:0] farrow_ug_re,
+    output wire [47:0] farrow_ug_im,
+    output wire [47:0] farrow_dg_re,
+    output wire [47:0] farrow_dg_im,
+    output wire [47:0] farrow_dy_re,
+    output wire [47:0] farrow_dy_im,
+    output wire [47:0] farrow_gy_re,
+    output wire [47:0] farrow_gy_im
 );
 
   `include "vl_defs.vh"
@@ -342,6 +354,196 @@ module vl_cap_farrow #(
       .acc_en   (farrow_sum_s7),
       .acc_in   ({1'b0, farrow_bg_s7}),
       .acc_sum  (farrow_bg)
+  );
+
+  // ===========================================================================
+  // Fit regressors du and g, aligned with u in stage 5
+  // ===========================================================================
+  // du[n] = (u[n+1] - u[n-1]) >>> 1 is zero where u[n+1] was not read.
+  // g = p * u >>> 15 with p = min(|u|^2 >> 14, 32767), so g stays within
+  // 16 bits and keeps its resolution at low drive.
+  localparam integer FARROW_MAG_W = 2 * VL_SAMPLE_W;
+  localparam integer FARROW_P_SHIFT = 14;
+  localparam integer FARROW_P_W = VL_SAMPLE_W - 1;
+  localparam integer FARROW_G_SHIFT = 15;
+
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u2_re;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u2_im;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u3_re;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u3_im;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u4_re;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u4_im;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u5_re;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u5_im;
+  wire signed [     VL_SAMPLE_W:0] farrow_d2_re;
+  wire signed [     VL_SAMPLE_W:0] farrow_d2_im;
+  wire        [    FARROW_P_W-1:0] farrow_p;
+  wire        [FARROW_P_SHIFT-1:0] farrow_gmag_unused;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_p_w;
+  wire        [FARROW_G_SHIFT-1:0] farrow_g_re_unused;
+  wire        [FARROW_G_SHIFT-1:0] farrow_g_im_unused;
+  wire                             farrow_g_re_top_unused;
+  wire                             farrow_g_im_top_unused;
+  wire                             farrow_d2_re_unused;
+  wire                             farrow_d2_im_unused;
+  wire        [   VL_SAMPLE_W-1:0] farrow_du_re_w;
+  wire        [   VL_SAMPLE_W-1:0] farrow_du_im_w;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_g_re;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_g_im;
+
+  reg signed  [FARROW_GPROD_W-1:0] farrow_gm_re_s3;
+  reg signed  [FARROW_GPROD_W-1:0] farrow_gm_im_s3;
+  reg         [  FARROW_MAG_W-1:0] farrow_gmag_s4;
+  reg signed  [FARROW_GPROD_W-1:0] farrow_gp_re_s5;
+  reg signed  [FARROW_GPROD_W-1:0] farrow_gp_im_s5;
+  reg signed  [   VL_SAMPLE_W-1:0] farrow_du_re_s5;
+  reg signed  [   VL_SAMPLE_W-1:0] farrow_du_im_s5;
+
+  assign farrow_u2_re = farrow_u_s2[VL_SAMPLE_W-1:0];
+  assign farrow_u2_im = farrow_u_s2[FARROW_IQ_W-1:VL_SAMPLE_W];
+  assign farrow_u3_re = farrow_u_s3[VL_SAMPLE_W-1:0];
+  assign farrow_u3_im = farrow_u_s3[FARROW_IQ_W-1:VL_SAMPLE_W];
+  assign farrow_u4_re = farrow_u_s4[VL_SAMPLE_W-1:0];
+  assign farrow_u4_im = farrow_u_s4[FARROW_IQ_W-1:VL_SAMPLE_W];
+  assign farrow_u5_re = farrow_u_s5[VL_SAMPLE_W-1:0];
+  assign farrow_u5_im = farrow_u_s5[FARROW_IQ_W-1:VL_SAMPLE_W];
+
+  // u_s3 holds u[n+1] and u_s5 holds u[n-1] while u_s4 holds u[n]
+  assign farrow_d2_re = farrow_u3_re - farrow_u5_re;
+  assign farrow_d2_im = farrow_u3_im - farrow_u5_im;
+  assign {farrow_du_re_w, farrow_d2_re_unused} = farrow_d2_re;
+  assign {farrow_du_im_w, farrow_d2_im_unused} = farrow_d2_im;
+
+  always @(posedge clk) begin
+    farrow_du_re_s5 <= farrow_yv_s3 ? farrow_du_re_w : {VL_SAMPLE_W{1'b0}};
+    farrow_du_im_s5 <= farrow_yv_s3 ? farrow_du_im_w : {VL_SAMPLE_W{1'b0}};
+  end
+
+  assign farrow_p = (|farrow_gmag_s4[FARROW_MAG_W-1:FARROW_P_SHIFT+FARROW_P_W]) ?
+      {FARROW_P_W{1'b1}} : farrow_gmag_s4[FARROW_P_SHIFT+:FARROW_P_W];
+  assign farrow_p_w = {1'b0, farrow_p};
+  assign farrow_gmag_unused = farrow_gmag_s4[FARROW_P_SHIFT-1:0];
+
+  always @(posedge clk) begin
+    farrow_gm_re_s3 <= farrow_u2_re * farrow_u2_re;
+    farrow_gm_im_s3 <= farrow_u2_im * farrow_u2_im;
+    farrow_gmag_s4  <= farrow_gm_re_s3 + farrow_gm_im_s3;
+    farrow_gp_re_s5 <= farrow_p_w * farrow_u4_re;
+    farrow_gp_im_s5 <= farrow_p_w * farrow_u4_im;
+  end
+
+  assign {farrow_g_re_top_unused, farrow_g_re, farrow_g_re_unused} = farrow_gp_re_s5;
+  assign {farrow_g_im_top_unused, farrow_g_im, farrow_g_im_unused} = farrow_gp_im_s5;
+
+  // ===========================================================================
+  // Fit sums
+  // ===========================================================================
+  vl_cap_xsum u_ud (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .xsum_clear(farrow_clear),
+      .xsum_en_s7(farrow_sum_s7),
+      .xsum_a_re (farrow_u5_re),
+      .xsum_a_im (farrow_u5_im),
+      .xsum_b_re (farrow_du_re_s5),
+      .xsum_b_im (farrow_du_im_s5),
+      .xsum_re   (farrow_ud_re),
+      .xsum_im   (farrow_ud_im)
+  );
+
+  vl_cap_xsum u_ug (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .xsum_clear(farrow_clear),
+      .xsum_en_s7(farrow_sum_s7),
+      .xsum_a_re (farrow_u5_re),
+      .xsum_a_im (farrow_u5_im),
+      .xsum_b_re (farrow_g_re),
+      .xsum_b_im (farrow_g_im),
+      .xsum_re   (farrow_ug_re),
+      .xsum_im   (farrow_ug_im)
+  );
+
+  vl_cap_xsum u_dg (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .xsum_clear(farrow_clear),
+      .xsum_en_s7(farrow_sum_s7),
+      .xsum_a_re (farrow_du_re_s5),
+      .xsum_a_im (farrow_du_im_s5),
+      .xsum_b_re (farrow_g_re),
+      .xsum_b_im (farrow_g_im),
+      .xsum_re   (farrow_dg_re),
+      .xsum_im   (farrow_dg_im)
+  );
+
+  vl_cap_xsum u_dy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .xsum_clear(farrow_clear),
+      .xsum_en_s7(farrow_sum_s7),
+      .xsum_a_re (farrow_du_re_s5),
+      .xsum_a_im (farrow_du_im_s5),
+      .xsum_b_re (farrow_y_re_s5),
+      .xsum_b_im (farrow_y_im_s5),
+      .xsum_re   (farrow_dy_re),
+      .xsum_im   (farrow_dy_im)
+  );
+
+  vl_cap_xsum u_gy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .xsum_clear(farrow_clear),
+      .xsum_en_s7(farrow_sum_s7),
+      .xsum_a_re (farrow_g_re),
+      .xsum_a_im (farrow_g_im),
+      .xsum_b_re (farrow_y_re_s5),
+      .xsum_b_im (farrow_y_im_s5),
+      .xsum_re   (farrow_gy_re),
+      .xsum_im   (farrow_gy_im)
+  );
+
+  // |du|^2 and |g|^2
+  reg signed [FARROW_GPROD_W-1:0] farrow_dd_re_s6;
+  reg signed [FARROW_GPROD_W-1:0] farrow_dd_im_s6;
+  reg signed [FARROW_GPROD_W-1:0] farrow_gg_re_s6;
+  reg signed [FARROW_GPROD_W-1:0] farrow_gg_im_s6;
+  reg        [ FARROW_GSUM_W-1:0] farrow_dd_s7;
+  reg        [ FARROW_GSUM_W-1:0] farrow_gg_s7;
+
+  always @(posedge clk) begin
+    farrow_dd_re_s6 <= farrow_du_re_s5 * farrow_du_re_s5;
+    farrow_dd_im_s6 <= farrow_du_im_s5 * farrow_du_im_s5;
+    farrow_gg_re_s6 <= farrow_g_re * farrow_g_re;
+    farrow_gg_im_s6 <= farrow_g_im * farrow_g_im;
+    farrow_dd_s7    <= {1'b0, farrow_dd_re_s6} + {1'b0, farrow_dd_im_s6};
+    farrow_gg_s7    <= {1'b0, farrow_gg_re_s6} + {1'b0, farrow_gg_im_s6};
+  end
+
+  vl_cap_acc #(
+      .IN_W (FARROW_GSUM_W + 1),
+      .ACC_W(FARROW_ACC_W),
+      .LO_W (FARROW_ACC_W / 2)
+  ) u_dd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .acc_clear(farrow_clear),
+      .acc_en   (farrow_sum_s7),
+      .acc_in   ({1'b0, farrow_dd_s7}),
+      .acc_sum  (farrow_dd)
+  );
+
+  vl_cap_acc #(
+      .IN_W (FARROW_GSUM_W + 1),
+      .ACC_W(FARROW_ACC_W),
+      .LO_W (FARROW_ACC_W / 2)
+  ) u_gg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .acc_clear(farrow_clear),
+      .acc_en   (farrow_sum_s7),
+      .acc_in   ({1'b0, farrow_gg_s7}),
+      .acc_sum  (farrow_gg)
   );
 
 endmodule
