@@ -22,10 +22,14 @@
     shortint   stream_q[];
     real       nominal_peak;
     real       rms = ADAPT_RMS;
+    real       narrow_mhz = 0.0;
+    int        narrow_class = 0;
+    void'($value$plusargs("NARROW_MHZ=%f", narrow_mhz));
+    void'($value$plusargs("NARROW_CLASS=%d", narrow_class));
     // One slow carrier at the centre makes neighbouring memory taps nearly
     // equal, so the Gram matrix is close to singular.
     for (int c = 0; c < carriers; c++) begin
-      if (narrow) carrier = new(0.0, 0, 1'b0, 3277);
+      if (narrow) carrier = new(narrow_mhz, narrow_class, 1'b0, 3277);
       else carrier = new(mhz[c], 1, c % 2 == 1, 3277);
       modulator.add(carrier);
       trace.param($sformatf("carrier_%0d", c), $sformatf("%0.3f %0.3f", carrier.mhz,
@@ -701,7 +705,7 @@
     real   acpr_final;
     string best;
     string last = $sformatf("trials%0d", TARGET_ITERATIONS);
-    adapt_setup(1000000, 9000000);
+    adapt_setup(1000000, 9000000, 0.0, PLANT_LATENCY, $test$plusargs("NARROW"));
     run_until(1000);
     measure("identity", acpr_identity);
     measure_on_gram = 1'b1;
@@ -750,7 +754,7 @@
     int active = 0;
     int iterations;
     int first_iter;
-    adapt_setup(ADAPT_SLOTS, 4000000);
+    adapt_setup(ADAPT_SLOTS, 4000000, 0.0, PLANT_LATENCY, $test$plusargs("NARROW"));
     run_until(1000);
     adapt_enable(1'b1);
     wait_outcomes(1, 2 * ITERATION_TIMEOUT, "iter_cycles warm-up");
