@@ -562,7 +562,8 @@ Code  Name        Condition
 7.2 Alignment and gain
 ----------------------
 
-Alignment runs in these steps, each a pass over the capture memories.
+Alignment runs in these steps. Steps 1 and 2 run once, and steps 3 and 4
+repeat until the delay settles.
 
 #. Coarse delay. For the 64 lags ``l = 0..63``,
    ``c(l) = sum over n = 8..1031 of conj(u[n]) * f[n+8+l]``. The peak ``l*``
@@ -573,22 +574,58 @@ Alignment runs in these steps, each a pass over the capture memories.
    24 significant bits of every sum.
 #. Fractional delay. With ``A``, ``B`` and ``C`` the magnitudes at
    ``l*-1``, ``l*`` and ``l*+1``, ``delta = (A - C) / (2*(A - 2*B + C))``,
-   clamped to -0.5 .. 0.5. The delay is ``d = l* - 32 + delta``.
-#. Interpolation and gain. With ``i0 = floor(d)`` and ``mu = d - i0``, a
-   cubic Lagrange (Farrow) interpolator gives
+   clamped to -0.5 .. 0.5. The delay is ``d = l* - 32 + delta``, held in
+   signed Q8.8.
+#. Interpolation. With ``i0 = floor(d)`` and ``mu = d - i0``, a cubic
+   Lagrange (Farrow) interpolator gives
    ``y[n] = 4 * sum over k = -1..2 of h_k(mu) * f[n+40+i0+k]`` for every ``n``,
    rounded and saturated to 16 bits, with
    ``h_-1 = -mu(mu-1)(mu-2)/6``, ``h_0 = (mu+1)(mu-1)(mu-2)/2``,
-   ``h_1 = -(mu+1)mu(mu-2)/2``, ``h_2 = (mu+1)mu(mu-1)/6``. Over the
-   processing range ``Ag = sum conj(u[n])*y[n]`` and ``Bg = sum |u[n]|^2``
-   give the gain ``G = Ag/Bg`` and its inverse ``gi = 1/G``, stored in Q2.14
-   (rounded, saturated).
-#. Residual delay. With ``du[n] = (u[n+1] - u[n-1])/2`` and ``yg[n]`` the
-   normalized feedback of section 7.3,
-   ``tau = Re(sum conj(du[n]) * (yg[n] - u[n])) / sum |du[n]|^2``, clamped to
-   -0.5 .. 0.5. The delay becomes ``d - tau`` and step 3 is repeated once.
-   A single narrow carrier biases the correlation peak (up to half a sample),
-   and this step removes that bias.
+   ``h_1 = -(mu+1)mu(mu-2)/2``, ``h_2 = (mu+1)mu(mu-1)/6``. The same pass
+   forms the fit sums listed below over the processing range, as exact
+   integers. They use two regressors, computed per component:
+   ``du[n] = (u[n+1] - u[n-1]) >>> 1``, with ``du[CAP_DEPTH+7] = 0``, and
+   ``g[n] = (p[n] * u[n]) >>> 15``, with
+   ``p[n] = min(|u[n]|^2 >> 14, 32767)``.
+#. Delay step. The sums fit ``y[n] = G*u[n] + H*du[n] + K*g[n]`` by least
+   squares, and the step is ``-Re(H/G)`` samples. The regressor ``g`` takes
+   up the third-order compression and AM/PM of the amplifier, which would
+   otherwise pull the delay of a narrow carrier by up to a sample. Because
+   ``G`` is fitted jointly, it cannot absorb the carrier-phase part of the
+   delay of an off-centre carrier. The step in units of 1/256 sample is
+   ``t = round(-256 * Re(n * conj(m)) / |m|^2)``, saturated to 16 bits, with
+
+   * ``q = 1/(Q + 1)`` and ``r = 1/(D - |c|^2*q + 1)``,
+   * ``s = r * (a - q*b*conj(c))``,
+   * ``w1 = Ag - q*b*v3`` and ``w2 = v2 - q*c*v3``,
+   * ``m = w1 - s*w2`` and ``n = r*(P - |b|^2*q)*w2 - conj(s)*w1``.
+
+   This is the fit with ``g`` eliminated first, ``n/m`` being ``H/G``. The
+   added ones keep the reciprocals finite for a capture without third-order
+   content. The terms are evaluated in binary32 in the order written, with
+   round to nearest even and subnormals flushed to zero. When
+   ``|t| <= 4``, alignment ends with the ``y`` of this pass. Otherwise ``d``
+   becomes ``d + t/256``, with ``t`` clamped to -128 .. 128, and step 3 is
+   repeated. The fourth interpolation pass ends alignment without a step, so
+   the final ``d`` lies within two samples of ``l* - 32``.
+#. Gain. Over the processing range of the last pass, ``G = Ag/P`` gives its
+   inverse ``gi = 1/G``, stored in Q2.14 (rounded, saturated).
+
+The fit sums are listed below, each over ``n = 8 .. CAP_DEPTH+7``.
+
+======  ==========================
+Sum     Definition
+======  ==========================
+``P``   ``sum |u[n]|^2``
+``D``   ``sum |du[n]|^2``
+``Q``   ``sum |g[n]|^2``
+``a``   ``sum conj(u[n]) * du[n]``
+``b``   ``sum conj(u[n]) * g[n]``
+``c``   ``sum conj(du[n]) * g[n]``
+``Ag``  ``sum conj(u[n]) * y[n]``
+``v2``  ``sum conj(du[n]) * y[n]``
+``v3``  ``sum conj(g[n]) * y[n]``
+======  ==========================
 
 The final ``y`` stays in the aligned memory and ``gi`` in ``ADP_GINV``. A
 capture is rejected (GAIN) after the last pass when ``|G|`` is out of range.
