@@ -593,7 +593,8 @@ repeat until the delay settles.
    otherwise pull the delay of a narrow carrier by up to a sample. Because
    ``G`` is fitted jointly, it cannot absorb the carrier-phase part of the
    delay of an off-centre carrier. The step in units of 1/256 sample is
-   ``t = round(-256 * Re(n * conj(m)) / |m|^2)``, saturated to 16 bits, with
+   ``t = -256 * Re(n * conj(m)) / |m|^2``, rounded to the nearest integer
+   (ties to even) and saturated to 16 bits, with
 
    * ``q = 1/(Q + 1)`` and ``r = 1/(D - |c|^2*q + 1)``,
    * ``s = r * (a - q*b*conj(c))``,
@@ -602,12 +603,14 @@ repeat until the delay settles.
 
    This is the fit with ``g`` eliminated first, ``n/m`` being ``H/G``. The
    added ones keep the reciprocals finite for a capture without third-order
-   content. The terms are evaluated in binary32 in the order written, with
-   round to nearest even and subnormals flushed to zero. When
-   ``|t| <= 4``, alignment ends with the ``y`` of this pass. Otherwise ``d``
-   becomes ``d + t/256``, with ``t`` clamped to -128 .. 128, and step 3 is
-   repeated. The fourth interpolation pass ends alignment without a step, so
-   the final ``d`` lies within two samples of ``l* - 32``.
+   content. The terms are evaluated in binary32, with round to nearest even
+   and subnormals flushed to zero, in an order that is not specified, so an
+   exact evaluation can differ from ``t`` by one unit, or more when the fit
+   is ill-conditioned. When ``|t| <= 4``, alignment ends with the ``y`` of
+   this pass. Otherwise ``d`` becomes ``d + t/256``, with ``t`` clamped to
+   -128 .. 128, and step 3 is repeated. The fourth interpolation pass ends
+   alignment without a step, so the final ``d`` lies within two samples of
+   ``l* - 32``.
 #. Gain. Over the processing range of the last pass, ``G = Ag/P`` gives its
    inverse ``gi = 1/G``, stored in Q2.14 (rounded, saturated).
 
