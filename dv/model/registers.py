@@ -462,7 +462,13 @@ class ControlModel:
     # Commit state seen at an edge
     # -------------------------------------------------------------------------
     def pending(self, edge):
-        return any(commit.edge <= edge < commit.apply_edge for commit in self.commits)
+        """COMMIT_PEND after edge: set by the command at the end of its first access cycle."""
+        return any(commit.edge - 1 <= edge < commit.apply_edge for commit in self.commits)
+
+    def judged_pending(self, record):
+        # A refusable write is judged in its first access cycle, which sees
+        # the state left by the edge before it.
+        return self.pending(record.edge - 2)
 
     def held(self, frame):
         return frame > 0 and bool(self.hold.at(frame - 1))
@@ -664,7 +670,7 @@ class ControlModel:
         carrier, offset = where
         if offset >= 0x0C:
             return 1, "read-only carrier register"
-        if self.pending(record.edge - 1):
+        if self.judged_pending(record):
             return 1, "shadow write while COMMIT_PEND"
         field = offset // 4
         old = self.shadow[carrier][field]
@@ -705,7 +711,7 @@ class ControlModel:
         bits = record.data & strobe_mask(record.strobe) & (CMD_COMMIT | CMD_SWAP)
         edge = record.edge
         refused = []
-        if bits & CMD_COMMIT and self.pending(edge - 1):
+        if bits & CMD_COMMIT and self.judged_pending(record):
             refused.append("COMMIT while COMMIT_PEND")
         unsure = False
         if bits & CMD_SWAP:
