@@ -91,6 +91,8 @@ localparam int        ST_UNDERFLOW    = 0;
 localparam int        ST_UNSERVED     = 1;
 localparam int        ST_LIM_CLIP     = 2;
 localparam int        ST_COMMIT_DONE  = 3;
+localparam int        ST_THR_RAISED   = 4;
+localparam int        ST_SILENT       = 5;
 localparam int        ST_SWAP_DONE    = 13;
 localparam int        NUM_STATUS      = 14;
 
@@ -102,6 +104,7 @@ localparam int        STATE_COEF_ACTIVE = 4;
 localparam int        STATE_COEF_COMMIT = 5;
 localparam int        STATE_TRIAL       = 6;
 localparam int        STATE_HOST_LOADED = 8;
+localparam int        STATE_UPDATE_PEND = 10;
 localparam int        STATE_ENGINE      = 12;
 
 localparam int        EFF_ACTIVE      = 20;

@@ -1438,6 +1438,7 @@ class vl_tests extends vl_env;
     run_until(THRESH_EDGE_SLOTS);
   endtask
 
+  `include "vl_tb_ctrl_tests.svh"
   `include "vl_tb_adapt_tests.svh"
 
   // ==========================================================================
@@ -1461,6 +1462,9 @@ class vl_tests extends vl_env;
       "recommit":    test_recommit();
       "thresh_edge": test_thresh_edge();
       "cnt_collide": test_cnt_collide();
+      "reset_synth": test_reset_synth();
+      "reset_adapt": test_reset_adapt();
+      "irq_sources": test_irq_sources();
       "adapt_step":  test_adapt_step();
       "adapt_loop":  test_adapt_loop();
       "adapt_target": test_adapt_target();
