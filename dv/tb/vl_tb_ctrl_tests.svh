@@ -2,24 +2,24 @@
 // vl_tb_ctrl_tests.svh : resets in mid-operation and interrupt sources
 // ============================================================================
 
-  localparam int CNT_RESTORE       = 14;
-  localparam int ST_CNT_OVF        = 12;
-  localparam bit [31:0] STATUS_BITS = 32'h0000_3FFF;
-  localparam int IRQ_SETTLE        = 8;
-  localparam int FAST_POLL_LIMIT   = 20000;    // back-to-back STATE reads, at most
-  localparam int STATUS_POLL       = 256;
-  localparam int SILENT_MHZ        = 50;       // no stimulus energy there
-  localparam int TIGHT_BUDGET      = 655;      // 1 % EVM, below the CFR noise at 0.33
-  localparam int CLIP_LIMIT        = 16;       // clips nearly every slot
-  localparam int COMMIT_LEAD_MAX   = 1000;     // slots into the frame for a timed commit
-  localparam int SYNTH_FRAME_LOG2  = 10;
-  localparam int SYNTH_THRESH      = 6000;
-  localparam int SYNTH_LOW_THRESH  = 3000;
-  localparam int SYNTH_WINDOW      = 4;
-  localparam int SYNTH_SLOTS       = 60000;
-  localparam int PASS_FRAMES       = 4;
-  localparam int UPDATE_TIMEOUT    = 12;       // frames from a commit to UPDATE_PEND
-  localparam int ACCEPT_TRIES      = 3;
+  localparam int        CNT_RESTORE      = 14;
+  localparam int        ST_CNT_OVF       = 12;
+  localparam bit [31:0] STATUS_BITS      = 32'h0000_3FFF;
+  localparam int        IRQ_SETTLE       = 8;
+  localparam int        FAST_POLL_LIMIT  = 20000;    // back-to-back STATE reads, at most
+  localparam int        STATUS_POLL      = 256;
+  localparam int        SILENT_MHZ       = 50;       // no stimulus energy there
+  localparam int        TIGHT_BUDGET     = 655;      // 1 % EVM, below the CFR noise at 0.33
+  localparam int        CLIP_LIMIT       = 16;       // clips nearly every slot
+  localparam int        COMMIT_LEAD_MAX  = 1000;     // slots into the frame for a timed commit
+  localparam int        SYNTH_FRAME_LOG2 = 10;
+  localparam int        SYNTH_THRESH     = 6000;
+  localparam int        SYNTH_LOW_THRESH = 3000;
+  localparam int        SYNTH_WINDOW     = 4;
+  localparam int        SYNTH_SLOTS      = 60000;
+  localparam int        PASS_FRAMES      = 4;
+  localparam int        UPDATE_TIMEOUT   = 12;       // frames from a commit to UPDATE_PEND
+  localparam int        ACCEPT_TRIES     = 3;
 
   // ==========================================================================
   // Reset in mid-operation
@@ -154,34 +154,48 @@
   // --------------------------------------------------------------------------
   // reset_adapt: reset in every engine phase, then adaptation from scratch
   // --------------------------------------------------------------------------
+  function string phase_name(int state);
+    case (state)
+      ENGINE_CAPTURE:  return "capture";
+      ENGINE_ALIGN:    return "alignment";
+      ENGINE_GRAM:     return "Gram build";
+      ENGINE_SOLVE:    return "solve";
+      ENGINE_WRITE:    return "candidate write";
+      ENGINE_EVALUATE: return "evaluation pair";
+      default:         return $sformatf("state %0d", state);
+    endcase
+  endfunction
+
   task test_reset_adapt();
-    int    targets[6] = '{ENGINE_CAPTURE, ENGINE_ALIGN, ENGINE_GRAM, ENGINE_SOLVE, ENGINE_WRITE,
-                          ENGINE_EVALUATE};
-    string names[6] = '{"capture", "alignment", "Gram build", "solve", "candidate write",
-                        "evaluation pair"};
+    int        targets[6] = '{ENGINE_CAPTURE, ENGINE_ALIGN, ENGINE_GRAM, ENGINE_SOLVE,
+                              ENGINE_WRITE, ENGINE_EVALUATE};
+    string     phase;
+    string     previous = "after power-up";
     int        value;
     bit [31:0] stat;
     adapt_setup(ADAPT_SLOTS, 6000000);
     run_until(1000);
 
     foreach (targets[index]) begin
+      phase = phase_name(targets[index]);
       adapt_enable(1'b0);
-      expect_gram_capture(index == 0 ? "after power-up" : {"after the reset in ", names[index-1]});
+      expect_gram_capture(previous);
       if (targets[index] == ENGINE_EVALUATE)
         wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "reset_adapt trial");
-      reach_engine(targets[index], {"reset_adapt ", names[index]});
+      reach_engine(targets[index], phase);
       if (targets[index] == ENGINE_EVALUATE && !state_word[STATE_TRIAL])
         tb_error("evaluation capture without a trial");
       tb_note($sformatf("STATE %08x at edge %0d before the reset", state_word, state_edge));
 
-      reset_in(names[index], index);
+      reset_in(phase, index);
+      previous = {"after the reset in ", phase};
       reg_write(REG_FRAME, 32'(ADAPT_FRAME_LOG2));
-      expect_engine_quiet(1 << frame_log2, names[index]);
+      expect_engine_quiet(1 << frame_log2, phase);
     end
 
     // one judged iteration from the identity set, as after power-up
     adapt_enable(1'b0);
-    expect_gram_capture({"after the reset in ", names[5]});
+    expect_gram_capture(previous);
     wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "reset_adapt last trial");
     wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "reset_adapt last judgement");
     read_outcome();
@@ -231,16 +245,13 @@
   endtask
 
   // Back-to-back STATE reads until (STATE & mask) == wanted
-  task wait_state_bits(bit [31:0] mask, bit [31:0] wanted, int timeout, string what,
-                       output bit found);
+  task wait_state_bits(bit [31:0] mask, bit [31:0] wanted, int timeout, string what);
     bit [31:0] value;
     int        limit = edge_now() + timeout;
-    found = 1'b0;
     while (edge_now() < limit) begin
       master.skip_idle = 1'b1;
       reg_read(REG_STATE, value);
       if ((value & mask) == wanted) begin
-        found = 1'b1;
         tb_note($sformatf("%s: STATE %08x at edge %0d", what, value, master.done_edge));
         return;
       end
@@ -265,7 +276,6 @@
     vl_carrier carrier;
     int        command_edge;
     int        frame_start;
-    bit        found;
     bit [31:0] busy = 32'h1 << STATE_SYNTH_BUSY;
     bit [31:0] update = 32'h1 << STATE_UPDATE_PEND;
     carrier = new(-15.0, 2, 1'b1, 3000);
@@ -281,23 +291,23 @@
     write_ctrl_bit(CTRL_CFR_EN, 1'b1);
     start_synth_commit(command_edge);
     wait_state_bits(busy | (32'h1 << STATE_COMMIT_PEND), busy | (32'h1 << STATE_COMMIT_PEND),
-                    COMMIT_READY_SLOTS, "commit synthesis", found);
+                    COMMIT_READY_SLOTS, "commit synthesis");
     reset_synth_in("a commit synthesis", 0);
     check_pass_through("after a reset in a commit synthesis");
 
     // weight update synthesis
     start_synth_commit(command_edge);
     wait_state_bits(update | busy, update | busy, UPDATE_TIMEOUT << frame_log2,
-                    "update synthesis", found);
+                    "update synthesis");
     reset_synth_in("an update synthesis", 1);
     check_pass_through("after a reset in an update synthesis");
 
     // update synthesized and waiting for its frame start
     start_synth_commit(command_edge);
     wait_state_bits(update | busy, update | busy, UPDATE_TIMEOUT << frame_log2,
-                    "update synthesis before the wait", found);
-    wait_state_bits(update | busy, update, 2 << frame_log2, "update waiting", found);
-    reset_synth_in("an update waiting", 3);
+                    "update synthesis before the wait");
+    wait_state_bits(update | busy, update, 2 << frame_log2, "update waiting");
+    reset_synth_in("an update wait", 3);
     check_pass_through("after a reset with an update waiting");
 
     // a new commit makes CFR active again, weights seeded from the budgets
@@ -387,7 +397,6 @@
     int frame_length = 1 << frame_log2;
     int command_edge;
     int apply_frame;
-    bit found;
     while (edge_now() % frame_length > COMMIT_LEAD_MAX || edge_now() % frame_length < 16)
       @(posedge sys.clk);
     reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
@@ -408,7 +417,7 @@
                          apply_frame - 1));
     reg_check(REG_STATUS, 32'h1 << ST_COMMIT_DONE, 32'h1 << ST_COMMIT_DONE,
               "STATUS.COMMIT_DONE after a clear at the edge that sets it");
-    wait_state_bits(32'h1 << STATE_COMMIT_PEND, 32'h0, 64, "commit applied", found);
+    wait_state_bits(32'h1 << STATE_COMMIT_PEND, 32'h0, 64, "commit applied");
     commit_pending = 1'b0;
     pulse_bank = 1 - pulse_bank;
     pulse_valid = any_carrier_enabled();
