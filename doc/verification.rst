@@ -354,6 +354,15 @@ Test             Stimulus and checks
                  the count must be at least one more than the underflow slots after the
                  clear and at most those from 300 slots before it, with the overflow bit
                  clear. The model decides the exact count.
+``reset_synth``  Two carriers, frames of 1,024 slots and the fair-share controller at its
+                 reset settings. Reset while ``STATE`` shows the pulse synthesis of a
+                 commit (``SYNTH_BUSY``), the synthesis of a weight update
+                 (``UPDATE_PEND`` and ``SYNTH_BUSY``) and an update waiting for its frame
+                 start (``UPDATE_PEND`` after the synthesis). After each reset, a transfer
+                 in the first cycle, every reset value and ``RESTORE``, then four frames
+                 with CFR enabled at a threshold of 0.09, which must pass through
+                 bit-exactly with both pulse banks invalid. A last commit makes CFR
+                 active again.
 ``params``       Run on five builds: ``NUM_CARRIERS`` 1, ``DPD_ORDER`` 3 and 9,
                  ``DPD_MEMORY`` 1 and 6. ``BUILD``, both coefficient banks, unmapped
                  carrier and coefficient addresses, one CFR commit and one random set.
@@ -469,6 +478,25 @@ Test                Stimulus and checks
                     round, and ``h`` rises to 8 and stays there. The last candidate is
                     checked with ``h`` 8, and the number of coefficients that ``h`` 9 would
                     change is written as a figure.
+``reset_adapt``     Single iterations, with a reset as soon as ``STATE.ENGINE`` shows the Gram
+                    capture, the alignment, the Gram build, the solve, the candidate write
+                    (polled back to back from the solve) and the evaluation capture with a
+                    trial active. After each reset, a transfer in the first cycle, every reset
+                    value and ``RESTORE``, and an engine that stays idle for a frame. Every
+                    restart must begin with a Gram capture. The last iteration is judged,
+                    its evaluation capture is a check point, and its candidate is checked
+                    against the identity set with ``h`` 0.
+``irq_sources``     Every ``STATUS`` bit that traffic can set, in turn: ``UNDERFLOW``,
+                    ``LIM_CLIP``, ``COMMIT_DONE``, ``UNSERVED`` (peak clusters),
+                    ``THR_RAISED`` (budgets of 1 %), ``SILENT`` (a carrier at 50 MHz),
+                    ``CAP_REJECT`` and ``REJ_LIMIT`` (receiver overdrive, ``REJECT_LIMIT``
+                    1), ``ROLLBACK`` and ``ITER_DONE`` (noise burst), ``ACCEPT`` and
+                    ``SWAP_DONE``. For each, ``irq`` is low with ``IRQ_EN`` clear, high with
+                    the bit enabled and low with only the clear bits enabled. Once the
+                    source has stopped, a write-one-to-clear drops the bit and ``irq``. A
+                    clear completing at edge ``F-1`` of the frame start that applies a
+                    commit must leave ``COMMIT_DONE`` set, as must clears during an
+                    underflow run and while the limiter clips every slot.
 ==================  ==============================================================================
 
 The target runs of ``dv/cases/targets.txt`` are listed below.
@@ -517,11 +545,12 @@ cover properties on the ports, which Verilator counts with
 ==========================================  ===================================================
 Cover point                                 Reached by
 ==========================================  ===================================================
-access in the first cycle after reset       ``reset_mid``
+access in the first cycle after reset       ``reset_mid``, ``reset_adapt``, ``reset_synth``
 reset while a commit is pending             ``reset_mid``
 reset inside an APB transfer                ``reset_mid``
 one-cycle reset in traffic                  ``reset_mid``
-reset values read                           ``regs``, ``reset_mid``, ``random_init``
+reset values read                           ``regs``, ``reset_mid``, ``random_init``,
+                                            ``reset_adapt``, ``reset_synth``
 commit with carriers                        CFR tests, ``commit``, ``params``
 commit with no carrier enabled              ``commit``
 shadow write refused while COMMIT_PEND      every commit
@@ -541,6 +570,13 @@ counter clear during increments             ``underflow``
 counter clear meets an increment            ``cnt_collide``
 byte strobes, counter cleared               ``regs``
 irq raised and cleared                      ``regs``
+irq raised: <bit>, irq cleared: <bit>       ``irq_sources``, every bit but ``SOLVE_FAIL`` and
+                                            ``CNT_OVF``
+clear meets a set: COMMIT_DONE at edge F-1  ``irq_sources``
+clear meets a set: UNDERFLOW, LIM_CLIP      ``irq_sources``
+reset in a commit synthesis                 ``reset_synth``
+reset in an update synthesis, an update     ``reset_synth``
+wait
 step at default drive, at low drive and     ``adapt_step``
 on a near-singular Gram matrix
 trial accepted                              ``adapt_loop``
@@ -560,6 +596,9 @@ adaptation on a non-default build           ``adapt_build``
 capture rejected: CORR, GAIN                ``adapt_reject``
 pair repeated after a power change          ``adapt_power``
 step halvings at the cap                    ``adapt_halve``
+reset in capture, alignment, Gram build,    ``reset_adapt``
+solve, candidate write, evaluation pair
+adaptation from scratch after a reset       ``reset_adapt``
 stream transfer, underflow, gap run          ``vl_axis_chk`` cover properties
 APB read, write, errors, strobes, no idle    ``vl_apb_chk`` cover properties
 ==========================================  ===================================================
@@ -567,7 +606,14 @@ APB read, write, errors, strobes, no idle    ``vl_apb_chk`` cover properties
 The counter overflow at ``0x7FFFFFFF`` is not reached, and a shadow write
 completes at exactly edge ``F-1`` only when a polled write lands there. The
 adaptation tests do not reach a failed solve or requests of section 9 of the
-specification that meet in one cycle. Whether the fair-share controller moves
+specification that meet in one cycle. ``irq_sources`` therefore leaves
+``SOLVE_FAIL`` and ``CNT_OVF`` out and checks that both stay clear. A counter
+reaches its overflow only after 2^31 events, about 4.5 s of traffic, and a
+solve of the equilibrated system fails only for pivots below ``lambda/4``,
+which the floor of ``lambda`` prevents. Only ``COMMIT_DONE`` is set at a
+specified edge, so the other collisions of a clear with a set are reached only
+while their event repeats in every slot, where a later set would hide a lost
+one. Whether the fair-share controller moves
 the CFR state while the hold is released depends on its measurement, so that
 case is a cover point and not a check.
 
