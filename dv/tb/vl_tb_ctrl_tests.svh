@@ -2,7 +2,6 @@
 // vl_tb_ctrl_tests.svh : resets in mid-operation and interrupt sources
 // ============================================================================
 
-  localparam int        CNT_RESTORE      = 14;
   localparam int        ST_CNT_OVF       = 12;
   localparam bit [31:0] STATUS_BITS      = 32'h0000_3FFF;
   localparam int        IRQ_SETTLE       = 8;
@@ -90,7 +89,6 @@
     release_with_probe(variant);
     forget_engine();
     check_reset_values();
-    reg_check(counter_addr(CNT_RESTORE), '0, '1, "RESTORE reset value");
   endtask
 
   // STATE read back to back, so that short states are not missed

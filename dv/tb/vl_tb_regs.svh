@@ -39,12 +39,13 @@ localparam bit [31:0] ID_VALUE       = 32'h564C_4450;
 // Event counters
 // ----------------------------------------------------------------------------
 localparam bit [11:0] REG_CNT_BASE   = 12'h080;
-localparam int        NUM_COUNTERS   = 14;
+localparam int        NUM_COUNTERS   = 15;
 localparam int        CNT_UNDERFLOW  = 0;
 localparam int        CNT_UNSERVED1  = 1;
 localparam int        CNT_UNSERVED2  = 2;
 localparam int        CNT_LIM_CLIP   = 3;
 localparam int        CNT_ROLLBACK   = 10;
+localparam int        CNT_RESTORE    = 14;
 localparam bit [31:0] CNT_OVERFLOW   = 32'h8000_0000;
 
 // A counter read is exact once its events have stopped for 800 cycles
