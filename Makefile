@@ -44,7 +44,7 @@ elab:
 test: test-model test-header test-sim test-unit test-verilator
 
 test-model:
-	$(PYTHON) -m pytest -q dv/model/test_model.py
+	$(PYTHON) -m pytest -q dv/model/test_model.py dv/model/test_cfr_figures.py
 
 test-header:
 	$(PYTHON) dv/check_header.py
