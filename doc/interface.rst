@@ -306,12 +306,15 @@ takes them from the registers in force.
 ``COS[j] = round(16384*cos(2*pi*j/1024))`` and
 ``SIN[j] = round(16384*sin(2*pi*j/1024))``, with ``round`` to the nearest
 integer and halves away from zero. The prototype of class ``k`` is
-``h[k][t] = round(16384 * sinc(2*f_k*t) * kaiser(t))`` for ``t = 0..127``,
-with ``sinc(x) = sin(pi*x)/(pi*x)``, ``sinc(0) = 1``, ``f_k = R_k / 960``
-for the symbol rates ``R_k`` = 4.8, 9.6, 19.2 and 38.4 Msym/s, and
+``h[k][t] = round(16384 * sinc(n_k*t/400) * kaiser(t))`` for ``t = 0..127``,
+with ``sinc(x) = sin(pi*x)/(pi*x)``, ``sinc(0) = 1``, ``n_k`` = 0, 4, 12 and
+28 for the symbol rates ``R_k`` = 4.8, 9.6, 19.2 and 38.4 Msym/s, and
 ``kaiser(t)`` the sample ``127 + t`` of a 255-point Kaiser window with
-``beta = 6`` (as NumPy's ``kaiser(255, 6.0)``). The bank is valid when at
-least one carrier is enabled.
+``beta = 5`` (as NumPy's ``kaiser(255, 5.0)``). The cutoff
+``n_k/800`` of the sample rate lies 2.4 MHz below half the symbol rate, so
+the transition band of a 255-tap pulse ends inside the occupied band
+(``R_k*(1+0.1)/2``) and the cancellation noise stays inside the carrier. The
+bank is valid when at least one carrier is enabled.
 
 5.3 Commit
 ----------
@@ -373,7 +376,7 @@ and combs start from. The results are ``A_x[c]`` and ``A_r[c]``.
 
 The decimating filter weights the band centre more than a matched filter
 does. The clipping noise sits nearer the centre of a carrier than its signal,
-so the raw ratio reads high, by up to 1 dB for the narrowest class. The noise
+so the raw ratio reads high, by up to 2.5 dB. The noise
 is therefore scaled by a constant ``Kc[k]`` per class, computed by the table
 generator from the prototype spectrum, the raised-cosine signal spectrum
 (roll-off 0.1) and the filter response, so that the corrected ratio equals the
@@ -382,10 +385,10 @@ matched-filter EVM for those spectra. The constants are listed below.
 =====  =============  ===========
 Class  ``Kc[k]``      binary32
 =====  =============  ===========
-0      0.80220        0x3F4D5CEA
-1      0.82806        0x3F53FBBA
-2      0.90161        0x3F66CFD7
-3      0.94598        0x3F722B6B
+0      0.66672        0x3F2AAE6E
+1      0.56914        0x3F11B2FD
+2      0.71126        0x3F36154C
+3      0.84491        0x3F584BDA
 =====  =============  ===========
 
 5.5 Weight and threshold control

@@ -18,7 +18,7 @@ ONE           = 16384  # Q2.14
 TAP_COUNT     = 128    # t = 0..127
 CLASS_COUNT   = 4
 KAISER_LENGTH = 255
-KAISER_BETA   = 6.0
+KAISER_BETA   = 5.0
 SINCOS_SIZE   = 1024
 DATA_WIDTH    = 16
 ROLLOFF       = 0.1
@@ -27,6 +27,7 @@ CLASS0_MSYM   = 4.8
 CIC_ORDER     = 3
 CIC_LOG2_MAX  = 7      # decimation 2^(7-k)
 GRID_POINTS   = 1 << 14
+CUTOFF_NUMERATORS = (0, 4, 12, 28)
 
 
 # Halves round away from zero. numpy.round would take them to even.
@@ -36,13 +37,14 @@ def round_half_away(values):
 
 
 def prototype_table():
-    # f_k = R_k / 960 with R_k = 4.8 * 2^k, so 2 * f_k * t = t * 2^k / 100.
+    # The cutoff sits 2.4 MHz below half the symbol rate, so the window's
+    # transition ends inside the occupied band: 2 * f_k * t = n_k * t / 400.
     # The product is formed from integers to keep the argument exact.
     taps = np.arange(TAP_COUNT)
     window = np.kaiser(KAISER_LENGTH, KAISER_BETA)[KAISER_LENGTH // 2:]
     table = []
     for pulse_class in range(CLASS_COUNT):
-        argument = taps * (1 << pulse_class) / 100.0
+        argument = taps * CUTOFF_NUMERATORS[pulse_class] / 400.0
         table.append(round_half_away(ONE * np.sinc(argument) * window))
     return table
 

@@ -5,7 +5,8 @@
 import numpy as np
 
 from cfr import BUSY_SLOTS, GENERATORS, PULSE_HALF
-from pulse import CUTOFF_DIVISOR, HALF_TAPS, KAISER_BETA, KAISER_LENGTH, ONE, SYMBOL_RATES_MSPS
+from pulse import (CUTOFF_DENOMINATOR, CUTOFF_NUMERATORS, HALF_TAPS, KAISER_BETA, KAISER_LENGTH,
+                   ONE)
 
 # -----------------------------------------------------------------------------
 # Pulse
@@ -13,8 +14,8 @@ from pulse import CUTOFF_DIVISOR, HALF_TAPS, KAISER_BETA, KAISER_LENGTH, ONE, SY
 def float_prototypes():
     taps = np.arange(HALF_TAPS)
     window = np.kaiser(KAISER_LENGTH, KAISER_BETA)[HALF_TAPS - 1 + taps]
-    return np.array([np.sinc(2.0 * rate / CUTOFF_DIVISOR * taps) * window
-                     for rate in SYMBOL_RATES_MSPS])
+    return np.array([np.sinc(taps * numerator / CUTOFF_DENOMINATOR) * window
+                     for numerator in CUTOFF_NUMERATORS])
 
 
 def float_pulse(carriers, weights):

@@ -312,8 +312,14 @@ def test_check_finds_late_commit_and_switch(tmp_path, samples, capsys):
 
 
 def test_check_reports_changed_sample(tmp_path, samples, capsys):
+    def nudge(line):
+        fields = line.split()
+        value = int(fields[-1])
+        fields[-1] = str(value - 1 if value == 32767 else value + 1)
+        return " ".join(fields)
+
     def edit(lines):
-        return [line + "1" if line.startswith("D 5000 1 ") else line for line in lines]
+        return [nudge(line) if line.startswith("D 5000 1 ") else line for line in lines]
     assert check_trace.main([make_trace(tmp_path, samples, edit=edit)]) == 1
     assert "MISMATCH segment 0 edge 5000" in capsys.readouterr().out
 
@@ -1225,7 +1231,7 @@ def test_binary32_steps_round_and_flush():
     assert fairshare.fmul(tiny, tiny) == 0.0
     assert fairshare.fmul(np.float32(2.0 ** -130), np.float32(2.0 ** 10)) == 0.0
     assert [float(value) for value in fairshare.KC] == pytest.approx(
-        [0.80220, 0.82806, 0.90161, 0.94598], abs=1e-5)
+        [0.66672, 0.56914, 0.71126, 0.84491], abs=1e-5)
 
 
 # -----------------------------------------------------------------------------

@@ -23,7 +23,7 @@ from fractions import Fraction
 import numpy as np
 
 F32 = np.float32
-KC_BITS = (0x3F4D5CEA, 0x3F53FBBA, 0x3F66CFD7, 0x3F722B6B)
+KC_BITS = (0x3F2AAE6E, 0x3F11B2FD, 0x3F36154C, 0x3F584BDA)
 KC = [np.array(bits, dtype=np.uint32).view(np.float32).item() for bits in KC_BITS]
 ACC_MAX = (1 << 47) - 1
 FIELD_MAX = 0xFFFF

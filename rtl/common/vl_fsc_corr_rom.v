@@ -9,10 +9,10 @@ module vl_fsc_corr_rom (
 
   always @(*) begin
     case (rom_class)
-      2'd0:    rom_data = 32'h3F4D5CEA;  // 0.80220
-      2'd1:    rom_data = 32'h3F53FBBA;  // 0.82806
-      2'd2:    rom_data = 32'h3F66CFD7;  // 0.90161
-      2'd3:    rom_data = 32'h3F722B6B;  // 0.94598
+      2'd0:    rom_data = 32'h3F2AAE6E;  // 0.66672
+      2'd1:    rom_data = 32'h3F11B2FD;  // 0.56914
+      2'd2:    rom_data = 32'h3F36154C;  // 0.71126
+      2'd3:    rom_data = 32'h3F584BDA;  // 0.84491
       default: rom_data = 32'h00000000;
     endcase
   end
