@@ -1787,8 +1787,9 @@
   // Each case then resets the block, replays the same iteration with the same
   // register writes at the same edges, and lands the first access cycle of a
   // host request on each edge of the window in which the event must lie.
-  // Engine timing does not depend on the data, so every replay meets the
-  // event at the same edge.
+  // Alignment time depends on the captured data, so the source and the plant,
+  // noise included, restart in every reset. A replay whose feedback differs
+  // from the probe before the request is an error.
   localparam int EVENT_WRITE  = 0;
   localparam int EVENT_SWAP   = 1;
   localparam int EVENT_ACCEPT = 2;
@@ -1799,11 +1800,17 @@
   localparam int HOST_COEF    = 1;
   localparam int HOST_COMMIT  = 2;
   localparam int HOSTS        = 3;
+  localparam int RUN_TRIAL    = 0;
+  localparam int RUN_ROLL     = 1;
+  localparam int RUN_FREEZE   = 2;
+  localparam int RUNS         = 3;
 
-  int collide_enable_edge;
-  int collide_event_edge[EVENTS];
-  int collide_freeze_lead;
-  int collide_call_lead;
+  int              collide_enable_edge;
+  int              collide_event_edge[EVENTS];
+  int              collide_freeze_lead;
+  int              collide_call_lead;
+  longint unsigned collide_noise_state;
+  int              collide_feedback[RUNS][];
 
   function string event_name(int index);
     case (index)
@@ -1847,18 +1854,28 @@
     trial_edge = -1000000;
   endfunction
 
+  function int probe_run(int event_index);
+    case (event_index)
+      EVENT_ROLL:   return RUN_ROLL;
+      EVENT_FREEZE: return RUN_FREEZE;
+      default:      return RUN_TRIAL;
+    endcase
+  endfunction
+
   // Reset, the same setup writes, and ADAPT_EN set for one iteration so that
   // the write completes at the same edge in every replay. Both banks are read
   // before each reset, so that the trace check knows every set the engine
-  // swapped in.
+  // swapped in. The stimulus restarts while rst_n is low, so that the first
+  // sample after reset is sample 0 in every run.
   task collide_start(bit first);
-    if (!first) begin
-      read_bank(0);
-      read_bank(1);
-      reset_pulse(4);
-      collide_forget();
-    end
+    read_bank(0);
+    read_bank(1);
+    assert_reset();
+    if (first) collide_noise_state = plant.receiver.rng.state;
     source.position = 0;
+    plant.restart(collide_noise_state);
+    release_reset(4);
+    collide_forget();
     master.idle_max = 0;
     master.skip_idle = 1'b1;
     reg_write(REG_FRAME, 32'(ADAPT_FRAME_LOG2));
@@ -1882,6 +1899,27 @@
       tb_error($sformatf("ADAPT_EN set at edge %0d in a replay, %0d in the probe",
                          master.done_edge, collide_enable_edge));
   endtask
+
+  // Feedback of this run as the ADC gave it, edge 0 having no sample
+  function void keep_feedback(int run);
+    collide_feedback[run] = new[plant.history_edges];
+    for (int index = 1; index < plant.history_edges; index++)
+      collide_feedback[run][index] = plant.adc_history[index];
+  endfunction
+
+  function void compare_feedback(int run, int last_edge, string what);
+    for (int index = 1; index <= last_edge; index++) begin
+      if (index >= plant.history_edges || index >= collide_feedback[run].size()) begin
+        tb_error($sformatf("%s: feedback up to edge %0d not recorded", what, last_edge));
+        return;
+      end
+      if (plant.adc_history[index] != collide_feedback[run][index]) begin
+        tb_error($sformatf("%s: feedback at edge %0d differs from the probe (%08x, %08x)", what,
+                           index, plant.adc_history[index], collide_feedback[run][index]));
+        return;
+      end
+    end
+  endfunction
 
   // Back-to-back STATE reads until the condition holds; returns the completing
   // edge of the first read that shows it
@@ -1917,6 +1955,7 @@
     wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "probe end");
     read_outcome();
     if (seen_accept != 1) tb_error("probe trial not accepted, so the accept case cannot be placed");
+    keep_feedback(RUN_TRIAL);
 
     // the forced rollback and the freeze rollback share the swap edge
     collide_start(1'b0);
@@ -1928,6 +1967,8 @@
     wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "probe rollback end");
     read_outcome();
     if (seen_rollback != 1) tb_error("noise burst did not roll the probe trial back");
+    keep_feedback(RUN_ROLL);
+    compare_feedback(RUN_TRIAL, collide_event_edge[EVENT_SWAP] + 6, "rollback probe");
 
     collide_start(1'b0);
     run_until(collide_event_edge[EVENT_SWAP] + COLLIDE_FREEZE_AFTER - 3);
@@ -1937,6 +1978,8 @@
     dense_until(STATE_TRIAL, 0, ITERATION_TIMEOUT, "freeze rollback", seen);
     collide_event_edge[EVENT_FREEZE] = seen;
     wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "probe freeze end");
+    keep_feedback(RUN_FREEZE);
+    compare_feedback(RUN_TRIAL, collide_freeze_lead - 2, "freeze probe");
     foreach (collide_event_edge[index])
       figure($sformatf("collide_event%0d", index), $sformatf("%s seen in STATE at edge %0d",
              event_name(index), collide_event_edge[index]));
@@ -2001,6 +2044,8 @@
     if (host == HOST_COMMIT) mode_change_edge = first_access;
     host_request(host, first_access, err);
     plant.receiver.noise_burst = 1'b0;
+    compare_feedback(probe_run(event_index), first_access - 2,
+                     $sformatf("%s at edge %0d", host_name(host), first_access));
     if (host == HOST_COMMIT) commit_pending = !err;
 
     // an outcome right after the request may pass between two polls

@@ -45,6 +45,15 @@ class vl_amplifier;
     end
   endfunction
 
+  // Empty memory and a cold device
+  function void restart();
+    foreach (history_re[m]) begin
+      history_re[m] = 0.0;
+      history_im[m] = 0.0;
+    end
+    thermal_power = 0.0;
+  endfunction
+
   // Static gain magnitude at input amplitude r, memory taps summed
   function real static_gain(real r);
     real sum_re = 0.0;
@@ -201,6 +210,16 @@ class vl_receiver;
     end
   endfunction
 
+  // Empty history, and the noise taken up again from a saved generator state
+  function void restart(longint unsigned noise_state);
+    foreach (ring_re[index]) begin
+      ring_re[index] = 0.0;
+      ring_im[index] = 0.0;
+    end
+    position = 0;
+    rng.state = noise_state;
+  endfunction
+
   function void push(real x_re, real x_im);
     position = (position + 1) % RX_RING;
     ring_re[position] = x_re;
@@ -310,6 +329,11 @@ class vl_plant;
 
   function void start_segment();
     history_edges = 0;
+  endfunction
+
+  function void restart(longint unsigned noise_state);
+    amplifier.restart();
+    receiver.restart(noise_state);
   endfunction
 
   function void set_peak_level(real peak);
