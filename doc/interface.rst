@@ -952,10 +952,12 @@ CMD with COMMIT and SWAP both set                  each is judged alone, ``pslve
                                                    refused, and then neither acts
 Freeze rollback, accept or rollback, trial swap    applied in that order of priority
 and host swap in one cycle
-CMD.COMMIT judged in the cycle of an accept, a     the freeze rollback applies: an active trial
-rollback or a trial swap                           is restored and counted in ``RESTORE``, and no
-                                                   accept, rollback, trial swap, ``ACCEPT``,
-                                                   ``ROLLBACK`` or ``ITER`` follows
+CMD.COMMIT judged in the cycle of an accept or a   the freeze rollback applies: the active trial
+rollback                                           is restored and counted in ``RESTORE`` only,
+                                                   and ``ACCEPT``, ``ROLLBACK``, ``ITER`` and ``h``
+                                                   are unchanged
+CMD.COMMIT judged in the cycle of a trial swap     the swap is not made, no trial becomes active
+                                                   and nothing is counted
 =================================================  ================================================
 
 10. Status and interrupt
