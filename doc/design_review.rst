@@ -17,10 +17,10 @@ The findings of the first review are listed below.
 ======  ============================================  =========  ==============================================  ==========================================
 ID      Failing case                                  Severity   Fix                                             Test or run
 ======  ============================================  =========  ==============================================  ==========================================
-DR-01   A Gram matrix of order-7 terms over four      high       Equilibrate to a unit diagonal, floor lambda    ``adapt_step``: -74.5 dB at default drive,
-        taps has a condition number near 1e6 to 1e8,             at 2^-9, one refinement step (interface         -84.8 dB at low drive. The refinement
-        so a 24-bit solve misses -50 dB                          specification, section 7.4)                     residual is formed in binary32, a known
-                                                                                                                 issue
+DR-01   A Gram matrix of order-7 terms over four      high       Equilibrate to a unit diagonal and floor        ``adapt_step`` at default drive, at low
+        taps has a condition number near 1e6 to 1e8,             lambda at 2^-9 (interface specification,        drive and on a near-singular Gram matrix
+        so a 24-bit solve misses -50 dB                          section 7.4). The refinement step was removed   (``adapt_step_sing``), figures in the
+                                                                 because it gained nothing (T3-3)                README
 DR-02   The coarse lag window starts at the ``u``     high       Start the feedback capture at the actuator      every ``adapt_`` test: plant latency 117.7
         capture while the actuator alone takes over              latency plus a programmable plant delay and     samples, raw feedback compared with the
         45 cycles, so every capture is rejected                  search 64 lags around it (section 7.1)          ADC port, ``ADP_DELAY`` within 0.04 sample
@@ -30,32 +30,38 @@ DR-03   A trial that makes the ADC clip is never      high       A rejected capt
 DR-04   Adaptation in DPD bypass accepts every trial  high       Bypass is a mode change that abandons the       ``adapt_mode``, ``bypass``
         and grows the set without bound                          iteration, and a capture holding a bypassed
                                                                  sample is rejected (section 7.6)
-DR-05   APB writes reach the committed bank while a   high       The sequencer alone owns the bank select and    ``coef`` and ``adapt_host`` (every bank
-        trial is active, so a rollback restores a                tags. Host writes reach only a bank holding     state while the engine runs). Requests
-        mixed set                                                neither set, and a host set goes live by an     meeting in one cycle are not driven by a
-                                                                 explicit swap (sections 6.4 and 9)              test
-DR-06   A newly enabled carrier has weight zero, and  high       Seed weights from the budgets, and with no      ``commit``, ``recommit``, ``params_car1``,
-        with no carrier enabled the weights have no              carrier enabled mark the bank invalid and       ``cfr1``, ``cfr8``. Weight steering is not
-        reciprocal                                               still swap (section 5)                          built
-DR-07   Captures six frames apart straddle a          high       Judge each candidate by an evaluation pair      ``adapt_gap`` (CFR state unchanged through
-        threshold step, so a worse trial is                      with the CFR state held, compared as            the pair). A threshold moved by the fair-
-        committed                                                normalized errors (section 7.5)                 share control is not built
-DR-08   Registers and pulse apply one frame apart,    medium     Two-phase commit: synthesize from the shadow    ``commit``, ``recommit`` (bit-exact across
-        so a retuned carrier's noise lands at its                values, then apply registers and swap in one    three commits). The out-of-band
-        old frequency for a frame                                frame-start cycle (section 5.3)                 measurement across a retune is not built
+DR-05   APB writes reach the committed bank while a   high       The sequencer alone owns the bank select and    ``coef``, ``adapt_host`` (every bank state
+        trial is active, so a rollback restores a                tags. Host writes reach only a bank holding     while the engine runs), ``adapt_collide``
+        mixed set                                                neither set, and a host set goes live by an     (requests landed on every engine event)
+                                                                 explicit swap (sections 6.4 and 9)
+DR-06   A newly enabled carrier has weight zero, and  high       Seed a newly enabled carrier from its budget,   ``fsc_enable``, ``fsc_enable_car1``
+        with no carrier enabled the weights have no              keep the others, and floor every stepped        (carriers enabled one by one from reset),
+        reciprocal                                               value at 512. With no carrier enabled mark      ``commit``, ``recommit``
+                                                                 the bank invalid and still swap (sections
+                                                                 5.1 and 5.5)
+DR-07   Captures six frames apart straddle a          high       Judge each candidate by an evaluation pair      ``adapt_gap`` (the fair-share controller
+        threshold step, so a worse trial is                      with the CFR state held, compared as            raises the threshold during adaptation and
+        committed                                                normalized errors (section 7.5)                 the pair holds it)
+DR-08   Registers and pulse apply one frame apart,    medium     Two-phase commit: synthesize from the shadow    ``fsc_retune`` (a retune mid-capture and
+        so a retuned carrier's noise lands at its                values, then apply registers and swap in one    mid-frame, out-of-band noise before and
+        old frequency for a frame                                frame-start cycle, and skip the straddling      after), ``commit``, ``recommit``
+                                                                 frame (sections 5.3 and 5.6)
 DR-09   Underflow inside a capture lowers the error   medium     Reject a capture that holds an underflow, and   ``adapt_uflow``, ``underflow``
         power, so a worse trial is accepted                      compare ``E*P`` products (sections 7.1 and
                                                                  7.5)
-DR-10   CIC droop biases the share estimate by about  medium     Compensate the CIC so the estimate tracks a     not built, with the fair-share measurement
-        1.3 dB                                                   matched-filter EVM within 0.5 dB
-DR-11   An enabled carrier with no signal drives the  medium     Leave carriers below a signal floor out of      not built, with the fair-share measurement
-        threshold up every frame                                 share control, with a status bit
-DR-12   A frame measured under the old bank drives a  low        Update only from frames measured entirely       not built, with the fair-share measurement
+DR-10   CIC droop biases the share estimate by about  medium     Per-class correction constants from the table   ``fsc_share``, ``fsc_papr`` (SHARE against
+        1.3 dB                                                   generator (section 5.4)                         a matched-filter EVM, two carrier widths)
+DR-11   An enabled carrier with no signal drives the  medium     Leave carriers below a signal floor out of      ``fsc_silent``
+        threshold up every frame                                 share control, with a status bit (section
+                                                                 5.5)
+DR-12   A frame measured under the old bank drives a  low        Update only from frames measured entirely       ``fsc_update_once``, ``fsc_share``
         second weight step                                       under the latest bank, after a settle
+                                                                 (section 5.6)
 DR-13   A counter clear in the same cycle as an       low        The increment survives the clear, and a sticky  ``cnt_collide`` (a clear inside a run of
         increment loses a count                                  overflow bit records saturation (section 8.2)   underflow increments)
 DR-14   Target measurements need millions of cycles,  low        ``make test`` runs shortened tests, and a       ``make targets`` (``adapt_target``,
-        too long for CI                                          separate target runs the full measurements      ``iter_cycles``)
+        too long for CI                                          separate target runs the full measurements      ``iter_cycles``, ``adapt_fresh_full``,
+                                                                                                                 ``fsc_papr_long``)
 ======  ============================================  =========  ==============================================  ==========================================
 
 2. Second review
@@ -76,16 +82,55 @@ R2-2    A host swap during the engine's candidate     high       A swap is accep
         write installs a half-written bank, and a                the engine idle and the idle bank loaded by
         swap after a rollback installs the rejected              the host since the engine last wrote it
         candidate
-R2-3    With one narrow carrier the correlation peak  medium     Fit the aligned feedback to ``u`` and its       built, but an off-centre narrow carrier
-        is biased by half a sample, so the rollback              first difference by least squares and remove    keeps up to 0.21 sample (known issue). No
-        decision is random                                       the residual delay                              top-level test
+R2-3    With one narrow carrier the correlation peak  medium     Fit the feedback to ``u``, its first            ``adapt_step_offc`` (off-centre carrier,
+        is biased by half a sample, so the rollback              difference and ``|u|^2 u`` jointly by least     ``ADP_DELAY`` within 0.15 sample),
+        decision is random                                       squares and repeat the interpolation with the   ``adapt_narrow``. The centred narrow
+                                                                 clamped step, up to four passes (section 7.2)   carrier still misses (known issue)
 R2-4    Input power falls between the two captures    high       Compare the input powers of the pair first and  ``adapt_power`` (a 3 dB step between the
-        of a pair, so a worse set measures better                repeat the pair when they differ by more than   captures of a pair)
-                                                                 a quarter of the margin
+        of a pair, so a worse set measures better                repeat the pair past a drive change of 1/8;     captures of a pair). The quarter-margin
+                                                                 the rule inside that bound is T3-1              bound of the first fix is replaced by T3-1
 R2-5    At low drive the high-order Gram diagonal     medium     A diagonal entry below 2^-20 of the largest     ``adapt_step`` at low drive (-84.8 dB)
         entries are zero, so equilibration divides               sets that entry of ``D`` to zero and keeps the
         by zero                                                  coefficient
 R2-6    Feedback recording starts at the programmed   medium     Record from 40 samples before the offset for    every ``adapt_`` test (raw feedback
         offset, so a lag below it pairs ``u`` with               ``CAP_DEPTH + 88`` samples                      compared with the ADC port)
         unrecorded feedback
+======  ============================================  =========  ==============================================  ==========================================
+
+3. Third review
+===============
+
+A reading of the landed RTL and testbench against the requirements found the
+cases below. Each needed a change to the design and a test or run that fails
+on the old design.
+
+======  ============================================  =========  ==============================================  ==========================================
+ID      Failing case                                  Severity   Fix                                             Test or run
+======  ============================================  =========  ==============================================  ==========================================
+T3-1    Ordinary traffic varies its capture power by  high       Repeat a pair only past a drive change of 1/8,  ``adapt_fresh`` and ``adapt_fresh_full``
+        a few percent, so the quarter-margin power               and otherwise judge with the error growth       (eight-carrier composite of fresh symbols,
+        guard repeats most pairs and the loop cannot             bounded between P and P^K (section 7.5). The    both CFR passes, plant 1 dB compressed),
+        converge on real traffic                                 rule never accepts a set whose error at equal   ``adapt_power``, and every judgement of
+                                                                 drive exceeds the margin                        every test checked against the model
+T3-2    Stages hold a 16x16 product with its          medium     Product, rounding and saturation in separate    every bit-exact test, ``make synth``
+        rounding add and saturation (basis power                 stages, exponent increments prepared a stage
+        chain), a significand product with                       early, three-operand sums split (section 1).
+        normalization and rounding (floating-point
+        multiply), and three-operand sums in the
+        Newton engine
+                                                                 The actuator keeps its latency of 80
+T3-3    The solve's refinement step formed its        low        Remove the step and its sequencing (section     ``adapt_step`` at default drive, at low
+        residual from the same binary32 matrix, so               7.4)                                            drive and on a near-singular Gram matrix
+        it cost cycles and logic for no accuracy
+T3-4    The register unit decided CMD, shadow and     high       Judge these writes in the first access cycle    ``adapt_collide`` (a host swap, a
+        coefficient writes from sequencer state                  against that cycle's state and act at the       coefficient write and a commit landed on a
+        predicted for the completing cycle, which                edge that ends it (sections 2.5 and 9), with    trial swap, an accept, a rollback, a freeze
+        the engine now changes by itself                         bound assertions that decision and effect see   rollback and a candidate write)
+                                                                 the same state
+T3-5    Restores of the committed set forced by a     low        Count them, and pairs repeated for a drive      ``adapt_restore``
+        mode change were not counted                             change, in ``RESTORE`` (sections 7.5 and 8.2)
+T3-6    One off-centre narrow carrier kept 0.21       medium     Joint least-squares fit of gain, delay and a    ``adapt_step_offc``, ``adapt_narrow``
+        sample of delay error, because the gain                  third-order term (R2-3)
+        normalization absorbed the carrier-phase
+        part of the delay
 ======  ============================================  =========  ==============================================  ==========================================

@@ -873,8 +873,8 @@ Addr     Name           Counts
 0x0AC    ACCEPT         trials accepted
 0x0B0    ITER           Newton iterations finished
 0x0B4    SOLVE_FAIL     solves that failed
-0x0B8    RESTORE        pairs repeated for a drive change and trials ended by
-                       a mode change
+0x0B8    RESTORE        pairs repeated for a drive change and trials ended
+                        by a mode change
 =======  =============  =================================================
 
 8.3 Carrier registers
