@@ -32,11 +32,11 @@ module vl_cap_chk #(
   localparam int CHK_BOUND = 6 * CAP_DEPTH + 12288;
   localparam logic [3:0] CHK_REASON_MAX = 4'd6;
   localparam int CHK_PASSES = 4;
-  localparam int CHK_STEP_LIMIT = 128;  // half a sample in Q8.8
+  localparam int CHK_STEP_LIMIT = 4096;  // 16 samples in Q8.8
   localparam int CHK_STEP_STOP = 4;
-  localparam int CHK_REACH = 512;  // half a sample of fit and three steps
-  localparam logic signed [15:0] CHK_DELAY_MIN = -16'sd8448;  // lag 1, d = -33
-  localparam logic signed [15:0] CHK_DELAY_MAX = 16'sd8192;  // lag 62, d = 32
+  localparam int CHK_REACH = 3 * CHK_STEP_LIMIT + 128;  // half a sample of fit and three steps
+  localparam logic signed [15:0] CHK_DELAY_MIN = -16'sd8192;  // d = -32
+  localparam logic signed [15:0] CHK_DELAY_MAX = 16'sd8191;  // d = 32 - 1/256
 
   // ---------------------------------------------------------------------------
   // Open capture and its age
@@ -93,7 +93,7 @@ module vl_cap_chk #(
   // Interpolation passes and delay steps
   // ---------------------------------------------------------------------------
   // Once the first pass has started, d only moves by a clamped step that lies
-  // outside the stop band.
+  // outside the stop band, or to a saturation limit of the lag range.
   int          chk_passes;
   int          chk_step;
   logic        chk_stepping;
@@ -121,7 +121,8 @@ module vl_cap_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (chk_stepping && (cap_d != chk_d_prev)) |->
       ((chk_step <= CHK_STEP_LIMIT) && (chk_step >= -CHK_STEP_LIMIT) &&
-       ((chk_step > CHK_STEP_STOP) || (chk_step < -CHK_STEP_STOP))))
+       ((chk_step > CHK_STEP_STOP) || (chk_step < -CHK_STEP_STOP) ||
+        (cap_d == CHK_DELAY_MIN) || (cap_d == CHK_DELAY_MAX))))
   else $error("delay step of %0d outside the clamp or inside the stop band", chk_step);
 
   int chk_reach;
@@ -131,7 +132,7 @@ module vl_cap_chk #(
   a_delay_reach :
   assert property (@(posedge clk) disable iff (!rst_n)
       cap_done |-> ((chk_reach <= CHK_REACH) && (chk_reach >= -CHK_REACH)))
-  else $error("delay %0d more than two samples from the coarse lag %0d", chk_reach, corr_lag);
+  else $error("delay %0d beyond three steps from the coarse lag %0d", chk_reach, corr_lag);
 
   // ---------------------------------------------------------------------------
   // Busy

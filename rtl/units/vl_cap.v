@@ -116,8 +116,11 @@ module vl_cap #(
   localparam integer CAP_STEP_W = 16;
   localparam integer CAP_PASS_LAST_INT = CAP_PASSES - 1;
   localparam [CAP_PASS_W-1:0] CAP_PASS_LAST = CAP_PASS_LAST_INT[CAP_PASS_W-1:0];
-  localparam signed [CAP_STEP_W-1:0] CAP_STEP_LIMIT = 16'sd128;
+  localparam signed [CAP_STEP_W-1:0] CAP_STEP_LIMIT = 16'sd4096;
   localparam signed [CAP_STEP_W-1:0] CAP_STEP_STOP = 16'sd4;
+  localparam integer CAP_D_RANGE_W = 14;
+  localparam signed [CAP_D_W-1:0] CAP_D_MAX = 16'sd8191;
+  localparam signed [CAP_D_W-1:0] CAP_D_MIN = -16'sd8192;
 
   // Program numbers of the binary32 sequencer
   localparam [2:0] CAP_PROG_CORR = 3'd0;
@@ -472,9 +475,32 @@ module vl_cap #(
   assign cap_div_den = {{(CAP_SUM_W - CAP_MAG_W - 4) {cap_curve[CAP_MAG_W+2]}}, cap_curve, 1'b0};
 
   // A step within the stop band ends the search with the current y. A larger
-  // one is clamped to half a sample.
+  // one is clamped to 16 samples, and the new delay is saturated to the lag
+  // range -32 .. 32 so that every interpolator tap stays inside the raw
+  // memory. The three sums are formed side by side, so the saturation only
+  // looks at the top bits of the chosen one.
+  wire signed [CAP_D_W-1:0] cap_d_up;
+  wire signed [CAP_D_W-1:0] cap_d_down;
+  wire signed [CAP_D_W-1:0] cap_d_free;
+  reg signed  [CAP_D_W-1:0] cap_d_sum;
+  reg signed  [CAP_D_W-1:0] cap_d_next;
+
   assign cap_step = calc_step;
   assign cap_step_small = (cap_step <= CAP_STEP_STOP) && (cap_step >= -CAP_STEP_STOP);
+  assign cap_d_up = cap_d + CAP_STEP_LIMIT;
+  assign cap_d_down = cap_d - CAP_STEP_LIMIT;
+  assign cap_d_free = cap_d + cap_step;
+
+  always @(*) begin
+    if (cap_step > CAP_STEP_LIMIT) cap_d_sum = cap_d_up;
+    else if (cap_step < -CAP_STEP_LIMIT) cap_d_sum = cap_d_down;
+    else cap_d_sum = cap_d_free;
+
+    if ((&cap_d_sum[CAP_D_W-1:CAP_D_RANGE_W-1]) || !(|cap_d_sum[CAP_D_W-1:CAP_D_RANGE_W-1]))
+      cap_d_next = cap_d_sum;
+    else if (cap_d_sum[CAP_D_W-1]) cap_d_next = CAP_D_MIN;
+    else cap_d_next = CAP_D_MAX;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -484,9 +510,7 @@ module vl_cap #(
     end else if ((cap_state == CAP_DELTA) && div_done) begin
       cap_d <= cap_coarse + {{(CAP_D_W - CAP_QUOT_W) {div_quot[CAP_QUOT_W-1]}}, div_quot};
     end else if ((cap_state == CAP_STEP) && calc_done && !cap_step_small) begin
-      if (cap_step > CAP_STEP_LIMIT) cap_d <= cap_d + CAP_STEP_LIMIT;
-      else if (cap_step < -CAP_STEP_LIMIT) cap_d <= cap_d - CAP_STEP_LIMIT;
-      else cap_d <= cap_d + cap_step;
+      cap_d <= cap_d_next;
     end
   end
 
