@@ -622,10 +622,13 @@ repeat until the delay settles.
    and subnormals flushed to zero, in an order that is not specified, so an
    exact evaluation can differ from ``t`` by one unit, or more when the fit
    is ill-conditioned. When ``|t| <= 4``, alignment ends with the ``y`` of
-   this pass. Otherwise ``d`` becomes ``d + t/256``, with ``t`` clamped to
-   -128 .. 128, and step 3 is repeated. The fourth interpolation pass ends
-   alignment without a step, so the final ``d`` lies within two samples of
-   ``l* - 32``.
+   this pass. Otherwise ``t`` is clamped to -4096 .. 4096, ``d`` becomes
+   ``d + t/256`` saturated to -8192/256 .. 8191/256, and step 3 is repeated.
+   The fourth interpolation pass ends alignment without a step. The wide
+   clamp is needed because the correlation peak of a narrow carrier is flat,
+   so ``l*`` can lie several samples from the delay, while the fitted step
+   stays accurate over that distance. The saturation keeps every
+   interpolator tap inside the recorded samples.
 #. Gain. Over the processing range of the last pass, ``G = Ag/P`` gives its
    inverse ``gi = 1/G``, stored in Q2.14 (rounded, saturated).
 
