@@ -116,9 +116,9 @@ test pauses it.
 The frame length is set to the stimulus period (``FRAME_LOG2`` 13), so that
 every capture records the same input and ``P_t`` equals ``P_r``. Captures of
 a signal with this spectrum that start at other offsets differ in input power
-by about 4 % rms. Most such pairs would then differ by more than
-``MARGIN/4`` (1.25 % at the reset ``MARGIN``), and the evaluation pair would
-repeat.
+by about 4 % rms. The adaptation on fresh symbols (``adapt_fresh``) covers
+that case, where the drive-bounded judgement of the interface specification,
+section 7.5, decides the pairs.
 
 The main channel runs from the lowest to the highest band edge of the block
 (55.56 MHz centred on 0 MHz). Each adjacent channel has the same width and is
@@ -403,10 +403,9 @@ Check                       Rule
 engine and trial            ``ENGINE`` is 0 to 9, and never 0 while ``TRIAL`` is set
 bank tags                   with ``TRIAL`` set the active bank is not the committed one, and
                             without it they are equal, except within 440 edges of a change
-judgement                   a trial is rolled back exactly when
-                            ``E_t * P_r > (1 + MARGIN/65536) * E_r * P_t`` (interface
-                            specification, section 7.5), and never judged when the input
-                            powers differ by more than ``MARGIN/262144`` of ``P_r``
+judgement                   a trial is rolled back exactly when the drive-bounded rule of
+                            the interface specification, section 7.5, says so, and never
+                            judged when the input powers differ by more than ``P_r/8``
 captured u                  equals the input slots from one frame start, while CFR has no
                             valid pulse bank
 raw feedback                equals the ADC values the plant drove from the cycle of section
