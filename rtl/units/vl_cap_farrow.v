@@ -224,6 +224,13 @@ module vl_cap_farrow #(
   reg [VL_SAMPLE_W-1:0] farrow_y_re_s5;
   reg [VL_SAMPLE_W-1:0] farrow_y_im_s5;
 
+  // Each fit sum takes y from its own register copy, because one register
+  // driving twelve multipliers misses the clock on its wire load alone.
+  (* keep *) reg [VL_SAMPLE_W-1:0] farrow_y_re_dy_s5;
+  (* keep *) reg [VL_SAMPLE_W-1:0] farrow_y_im_dy_s5;
+  (* keep *) reg [VL_SAMPLE_W-1:0] farrow_y_re_gy_s5;
+  (* keep *) reg [VL_SAMPLE_W-1:0] farrow_y_im_gy_s5;
+
   genvar part;
   generate
     for (part = 0; part < FARROW_PARTS; part = part + 1) begin : g_part
@@ -268,11 +275,15 @@ module vl_cap_farrow #(
 
       if (part == 0) begin : g_re
         always @(posedge clk) begin
-          farrow_y_re_s5 <= farrow_sat(farrow_y_wide);
+          farrow_y_re_s5    <= farrow_sat(farrow_y_wide);
+          farrow_y_re_dy_s5 <= farrow_sat(farrow_y_wide);
+          farrow_y_re_gy_s5 <= farrow_sat(farrow_y_wide);
         end
       end else begin : g_im
         always @(posedge clk) begin
-          farrow_y_im_s5 <= farrow_sat(farrow_y_wide);
+          farrow_y_im_s5    <= farrow_sat(farrow_y_wide);
+          farrow_y_im_dy_s5 <= farrow_sat(farrow_y_wide);
+          farrow_y_im_gy_s5 <= farrow_sat(farrow_y_wide);
         end
       end
     end
@@ -484,8 +495,8 @@ module vl_cap_farrow #(
       .xsum_en_s7(farrow_sum_s7),
       .xsum_a_re (farrow_du_re_s5),
       .xsum_a_im (farrow_du_im_s5),
-      .xsum_b_re (farrow_y_re_s5),
-      .xsum_b_im (farrow_y_im_s5),
+      .xsum_b_re (farrow_y_re_dy_s5),
+      .xsum_b_im (farrow_y_im_dy_s5),
       .xsum_re   (farrow_dy_re),
       .xsum_im   (farrow_dy_im)
   );
@@ -497,8 +508,8 @@ module vl_cap_farrow #(
       .xsum_en_s7(farrow_sum_s7),
       .xsum_a_re (farrow_g_re),
       .xsum_a_im (farrow_g_im),
-      .xsum_b_re (farrow_y_re_s5),
-      .xsum_b_im (farrow_y_im_s5),
+      .xsum_b_re (farrow_y_re_gy_s5),
+      .xsum_b_im (farrow_y_im_gy_s5),
       .xsum_re   (farrow_gy_re),
       .xsum_im   (farrow_gy_im)
   );
