@@ -112,8 +112,8 @@ T3-1    Ordinary traffic varies its capture power by  high       Repeat a pair o
         guard repeats most pairs and the loop cannot             bounded between P and P^K (section 7.5). The    both CFR passes, plant 1 dB compressed),
         converge on real traffic                                 rule never accepts a set whose error at equal   ``adapt_power``, and every judgement of
                                                                  drive exceeds the margin                        every test checked against the model
-T3-2    Stages hold a 16x16 product with its          medium     Product, rounding and saturation in separate    every bit-exact test, ``make synth``
-        rounding add and saturation (basis power                 stages, exponent increments prepared a stage
+T3-2    Stages hold a 16x16 product with its          medium     Product, rounding and saturation in separate    every bit-exact test, ``make synth`` (its
+        rounding add and saturation (basis power                 stages, exponent increments prepared a stage    clock miss on wire load is a known issue)
         chain), a significand product with                       early, three-operand sums split (section 1).
         normalization and rounding (floating-point
         multiply), and three-operand sums in the
