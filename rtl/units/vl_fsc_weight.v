@@ -165,6 +165,21 @@ module vl_fsc_weight #(
     end
   end
 
+  // Divider step, in both dividing states
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wgt_step_cnt <= {WGT_STEP_W{1'b0}};
+      wgt_rem      <= {WGT_SUM_W{1'b0}};
+      wgt_quot     <= {WGT_QUOT_W - 1{1'b0}};
+    end else if ((wgt_state == WGT_IDLE) && wgt_start) begin
+      wgt_step_cnt <= {WGT_STEP_W{1'b0}};
+    end else if ((wgt_state == WGT_SEED) || (wgt_state == WGT_NORM)) begin
+      wgt_rem      <= wgt_fits ? wgt_diff[WGT_SUM_W-1:0] : wgt_trial[WGT_SUM_W-1:0];
+      wgt_quot     <= {wgt_quot[WGT_QUOT_W-3:0], wgt_fits};
+      wgt_step_cnt <= wgt_last_step ? {WGT_STEP_W{1'b0}} : wgt_step_cnt + 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -172,10 +187,7 @@ module vl_fsc_weight #(
     if (!rst_n) begin
       wgt_state       <= WGT_IDLE;
       wgt_car         <= {WGT_CAR_W{1'b0}};
-      wgt_step_cnt    <= {WGT_STEP_W{1'b0}};
       wgt_den         <= {WGT_SUM_W{1'b0}};
-      wgt_rem         <= {WGT_SUM_W{1'b0}};
-      wgt_quot        <= {WGT_QUOT_W - 1{1'b0}};
       wgt_value       <= {NUM_CARRIERS * VL_FSC_VALUE_W{1'b0}};
       wgt_factor_down <= WGT_UNITY;
       wgt_factor_up   <= WGT_UNITY;
@@ -188,7 +200,6 @@ module vl_fsc_weight #(
         WGT_IDLE: begin
           if (wgt_start) begin
             wgt_car         <= {WGT_CAR_W{1'b0}};
-            wgt_step_cnt    <= {WGT_STEP_W{1'b0}};
             wgt_den         <= {WGT_SUM_W{1'b0}};
             wgt_factor_down <= WGT_UNITY - {1'b0, wgt_step};
             wgt_factor_up   <= WGT_UNITY + {1'b0, wgt_step};
@@ -218,9 +229,6 @@ module vl_fsc_weight #(
 
         // kept weights, budget seeds and zeros
         WGT_SEED: begin
-          wgt_rem      <= wgt_fits ? wgt_diff[WGT_SUM_W-1:0] : wgt_trial[WGT_SUM_W-1:0];
-          wgt_quot     <= {wgt_quot[WGT_QUOT_W-3:0], wgt_fits};
-          wgt_step_cnt <= wgt_last_step ? {WGT_STEP_W{1'b0}} : wgt_step_cnt + 1'b1;
           if (wgt_last_step) begin
             if (!wgt_sh_en_car[wgt_car]) begin
               wgt_value[VL_FSC_VALUE_W*wgt_car+:VL_FSC_VALUE_W] <= {VL_FSC_VALUE_W{1'b0}};
@@ -266,9 +274,6 @@ module vl_fsc_weight #(
         end
 
         WGT_NORM: begin
-          wgt_rem      <= wgt_fits ? wgt_diff[WGT_SUM_W-1:0] : wgt_trial[WGT_SUM_W-1:0];
-          wgt_quot     <= {wgt_quot[WGT_QUOT_W-3:0], wgt_fits};
-          wgt_step_cnt <= wgt_last_step ? {WGT_STEP_W{1'b0}} : wgt_step_cnt + 1'b1;
           if (wgt_last_step) begin
             wgt_weight[VL_WEIGHT_W*wgt_car+:VL_WEIGHT_W] <= wgt_quotient;
             if (wgt_last_car) begin
