@@ -3,7 +3,8 @@
 // ============================================================================
 module vl_seq #(
     parameter integer DPD_ORDER = 7,
-    parameter integer CAP_DEPTH = 4096
+    parameter integer CAP_DEPTH = 4096,
+    parameter integer COUNT_W   = 31
 ) (
     input wire clk,
     input wire rst_n,
@@ -87,8 +88,10 @@ module vl_seq #(
   `include "vl_regmap.vh"
 
   localparam integer SEQ_NUM_BANKS = 2;
-  localparam integer SEQ_COUNT_W = VL_CNT_W - 1;
+  // COUNT_W below VL_CNT_W - 1 only shortens the saturation proof
+  localparam integer SEQ_COUNT_W = COUNT_W;
   localparam integer SEQ_OVF_BIT = VL_CNT_W - 1;
+  localparam integer SEQ_PAD_W = SEQ_OVF_BIT - SEQ_COUNT_W;
   localparam [SEQ_COUNT_W-1:0] SEQ_COUNT_ONE = {{(SEQ_COUNT_W - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
@@ -318,6 +321,10 @@ module vl_seq #(
       assign seq_cnt_saturated[counter] = seq_cnt_inc[counter] & seq_at_max & ~reg_cnt_clr[counter];
       assign seq_cnt[counter*VL_CNT_W+:SEQ_COUNT_W] = seq_count;
       assign seq_cnt[counter*VL_CNT_W+SEQ_OVF_BIT] = seq_overflow;
+
+      if (SEQ_PAD_W > 0) begin : g_pad
+        assign seq_cnt[counter*VL_CNT_W+SEQ_COUNT_W+:SEQ_PAD_W] = {SEQ_PAD_W{1'b0}};
+      end
     end
   endgenerate
 
