@@ -17,7 +17,7 @@ include tools/tools.mk
 include syn/libs.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-header \
-        test-sim test-unit test-verilator targets synth mutants mutants-prove tables clean
+        test-sim test-unit test-verilator targets synth formal mutants mutants-prove tables clean
 
 all: lint test elab
 
@@ -108,6 +108,12 @@ synth:
 	$(SYNTH_CMD) $(BUILD)/synth syn/vl_top.sdc $(RTL_F) $(JOBS) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) \
 	    > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
 	cat $(BUILD)/synth/summary.txt
+
+# ----------------------------------------------------------------------------
+# Formal proofs at small sizes, one line per property
+# ----------------------------------------------------------------------------
+formal:
+	$(PYTHON) scripts/formal.py --list dv/formal/proofs.txt --out $(BUILD)/formal -j $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy of the tree
