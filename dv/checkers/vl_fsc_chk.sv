@@ -44,7 +44,9 @@ module vl_fsc_chk #(
     input wire [                6:0] fsc_pulse_wr_addr,
     input wire [                1:0] cpg1_bank_busy,
     input wire [                1:0] cpg2_bank_busy,
-    input wire [NUM_CARRIERS*16-1:0] fsc_weight
+    input wire [NUM_CARRIERS*16-1:0] fsc_weight,
+    input wire [NUM_CARRIERS*16-1:0] fsc_new_weight,
+    input wire                       fsc_new_valid
 );
 
   `include "vl_defs.vh"
@@ -189,6 +191,12 @@ module vl_fsc_chk #(
       seq_frame_start && (seq_commit_apply || fsc_update_swap)
   ))
   else $error("weights changed without a commit or update");
+
+  a_commit_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_commit_apply |=>
+      fsc_bank_sel != $past(fsc_bank_sel) && fsc_weight == $past(fsc_new_weight) &&
+      fsc_bank_valid == $past(fsc_new_valid))
+  else $error("commit did not swap the bank and weights in its frame-start cycle");
 
   a_offset_on_update :
   assert property (@(posedge clk) disable iff (!rst_n) (fsc_offset != $past(

@@ -47,6 +47,8 @@ module vl_seq_chk #(
     input logic [15*32-1:0] seq_cnt,
     input logic             seq_irq,
     input logic [     13:0] seq_status_set,
+    input logic [     14:0] seq_cnt_inc,
+    input logic             seq_synth_ready,
     input logic [     19:0] seq_frame_cnt,
     input logic             seq_trial_swap,
     input logic             seq_trial_accept,
@@ -64,6 +66,7 @@ module vl_seq_chk #(
 
   localparam int CHK_COUNT_W = VL_CNT_W - 1;
   localparam int CHK_HALVE_MAX = 8;
+  localparam int CHK_SYNTH_MAX = 3072;
   localparam int CHK_ENGINE_LAST = 9;
   localparam logic [1:0] CHK_KIND_REF = 2'd1;
   localparam logic [1:0] CHK_KIND_EVAL = 2'd2;
@@ -213,6 +216,31 @@ module vl_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_commit_apply |=> !seq_commit_pending && seq_status[VL_ST_COMMIT_DONE])
   else $error("commit still pending, or COMMIT_DONE clear, after the apply");
+
+  // A pending commit ends at the first frame start after its pulse is ready,
+  // and at the latest one frame after the synthesis bound.
+  logic [VL_FRAME_CNT_W:0] chk_pend_age;
+  logic [VL_FRAME_CNT_W:0] chk_pend_frame;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !seq_commit_pending) begin
+      chk_pend_age   <= '0;
+      chk_pend_frame <= '0;
+    end else begin
+      chk_pend_age   <= chk_pend_age + 1'b1;
+      chk_pend_frame <= (chk_frame_len > chk_pend_frame) ? chk_frame_len : chk_pend_frame;
+    end
+  end
+
+  a_apply_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_synth_ready && seq_frame_start |-> seq_commit_apply)
+  else $error("frame start passed with the commit pulse ready");
+
+  a_commit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_commit_pending |->
+      chk_pend_age <= CHK_SYNTH_MAX + ((chk_frame_len > chk_pend_frame) ? chk_frame_len : chk_pend_frame))
+  else $error("commit pending beyond the synthesis bound plus one frame");
 
   a_commit_starts_synthesis :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -523,11 +551,13 @@ module vl_seq_chk #(
     logic [CHK_COUNT_W-1:0] chk_count_prev;
     logic                   chk_overflow_prev;
     logic                   chk_clear_prev;
+    logic                   chk_inc_prev;
 
     always_ff @(posedge clk) begin
       chk_count_prev    <= chk_count;
       chk_overflow_prev <= chk_overflow;
       chk_clear_prev    <= reg_cnt_clr[counter];
+      chk_inc_prev      <= seq_cnt_inc[counter];
     end
 
     a_no_decrease :
@@ -544,6 +574,27 @@ module vl_seq_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) chk_clear_prev |->
         chk_count <= 1 && !chk_overflow)
     else $error("counter %0d above one or overflowed after a clear", counter);
+
+    a_clear_keeps_increment :
+    assert property (@(posedge clk) disable iff (!rst_n) chk_clear_prev |->
+        chk_count == CHK_COUNT_W'(chk_inc_prev) && !chk_overflow)
+    else $error("counter %0d lost an increment that met its clear", counter);
+
+    a_increment :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !chk_clear_prev && chk_inc_prev && !(&chk_count_prev) |->
+        chk_count == chk_count_prev + 1'b1 && chk_overflow == chk_overflow_prev)
+    else $error("counter %0d did not count its event", counter);
+
+    a_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) !chk_clear_prev && !chk_inc_prev |->
+        chk_count == chk_count_prev && chk_overflow == chk_overflow_prev)
+    else $error("counter %0d moved without an event or a clear", counter);
+
+    a_saturate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !chk_clear_prev && chk_inc_prev && (&chk_count_prev) |-> (&chk_count) && chk_overflow)
+    else $error("counter %0d did not saturate and set its overflow bit", counter);
 
     a_overflow_status :
     assert property (@(posedge clk) disable iff (!rst_n) chk_overflow && !chk_overflow_prev |->
