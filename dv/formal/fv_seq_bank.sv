@@ -35,6 +35,9 @@ module fv_seq_bank (
   `include "vl_defs.vh"
   `include "vl_regmap.vh"
 
+  localparam logic [1:0] FV_KIND_REF = 2'd1;
+  localparam logic [1:0] FV_KIND_EVAL = 2'd2;
+
   // ---------------------------------------------------------------------------
   // Reset at the first edge, none after
   // ---------------------------------------------------------------------------
@@ -146,9 +149,11 @@ module fv_seq_bank (
     else if (cap_done || cap_reject) fv_cap_open <= 1'b0;
   end
 
+  // A start may meet the end of the previous capture, and busy is low in
+  // the cycle of the end.
   always_comb begin
-    assume (cap_busy == fv_cap_open);
-    if (cap_done || cap_reject) assume (fv_cap_open && !seq_cap_start && !(cap_done && cap_reject));
+    assume (cap_busy == (fv_cap_open && !cap_done && !cap_reject));
+    if (cap_done || cap_reject) assume (fv_cap_open && !(cap_done && cap_reject));
   end
 
   // ---------------------------------------------------------------------------
@@ -157,11 +162,6 @@ module fv_seq_bank (
   // ---------------------------------------------------------------------------
   logic fv_step_open;
   logic fv_step_open_prev;
-  wire fv_nwt_active = u_seq.u_adapt.seq_nwt_active;
-  wire  fv_trial_state = (u_seq.seq_engine_state == VL_ENGINE_WAIT && u_seq.u_adapt.seq_cap_kind == 2'd2) ||
-      (u_seq.seq_engine_state == VL_ENGINE_EVAL) || (u_seq.seq_engine_state == VL_ENGINE_JUDGE);
-  wire  fv_nwt_state = (u_seq.seq_engine_state == VL_ENGINE_GRAM) ||
-      (u_seq.seq_engine_state == VL_ENGINE_SOLVE) || (u_seq.seq_engine_state == VL_ENGINE_WRITE);
   logic fv_nwt_bank_prev;
 
   always_ff @(posedge clk) begin
@@ -179,6 +179,20 @@ module fv_seq_bank (
     if (nwt_cap_rd_en) assume (fv_step_open);
     if (nwt_coef_wr_en) assume (fv_step_open_prev && nwt_coef_wr_bank == fv_nwt_bank_prev);
   end
+
+  // ---------------------------------------------------------------------------
+  // Engine states
+  // ---------------------------------------------------------------------------
+  wire [3:0] fv_state = u_seq.seq_engine_state;
+  wire [1:0] fv_kind = u_seq.u_adapt.seq_cap_kind;
+  wire fv_drain = u_seq.u_adapt.seq_drain;
+  wire fv_nwt_active = u_seq.u_adapt.seq_nwt_active;
+  wire fv_ref_state = (fv_state == VL_ENGINE_WAIT && fv_kind == FV_KIND_REF) ||
+      (fv_state == VL_ENGINE_REF);
+  wire fv_trial_state = (fv_state == VL_ENGINE_WAIT && fv_kind == FV_KIND_EVAL) ||
+      (fv_state == VL_ENGINE_EVAL) || (fv_state == VL_ENGINE_JUDGE);
+  wire fv_nwt_state = (fv_state == VL_ENGINE_GRAM) || (fv_state == VL_ENGINE_SOLVE) ||
+      (fv_state == VL_ENGINE_WRITE);
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -202,16 +216,13 @@ module fv_seq_bank (
         assert (seq_nwt_bank != seq_coef_committed);
         assert (seq_coef_bank == seq_coef_committed);
         assert (!u_seq.seq_trial);
-        assert (fv_nwt_state || u_seq.u_adapt.seq_drain);
+        assert (fv_nwt_state || fv_drain);
       end
       assert (u_seq.seq_trial == (seq_coef_bank != seq_coef_committed));
-      if ((u_seq.seq_engine_state == VL_ENGINE_WAIT && u_seq.u_adapt.seq_cap_kind == 2'd1) ||
-          u_seq.seq_engine_state == VL_ENGINE_REF)
-        assert (seq_nwt_bank != seq_coef_committed);
-      if (u_seq.seq_trial) assert (!u_seq.u_adapt.seq_drain);
-      if (u_seq.u_adapt.seq_drain) assert (u_seq.seq_engine_state != VL_ENGINE_IDLE);
-      if (!u_seq.u_adapt.seq_drain) assert (u_seq.seq_trial == fv_trial_state);
-      if (fv_trial_state) assert (seq_nwt_bank != seq_coef_committed);
+      if (fv_ref_state || fv_trial_state) assert (seq_nwt_bank != seq_coef_committed);
+      if (u_seq.seq_trial) assert (!fv_drain);
+      if (!fv_drain) assert (u_seq.seq_trial == fv_trial_state);
+      if (fv_drain) assert (fv_state != VL_ENGINE_IDLE);
 `endif
     end
   end
