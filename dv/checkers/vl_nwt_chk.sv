@@ -160,6 +160,11 @@ module vl_nwt_chk #(
       nwt_coef_wr_en |-> (nwt_coef_wr_bank != seq_coef_committed))
   else $error("candidate written into the committed bank");
 
+  a_write_names_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nwt_coef_wr_en |-> (nwt_coef_wr_bank == $past(seq_nwt_bank)))
+  else $error("candidate written into a bank other than the one the sequencer named");
+
   a_write_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       nwt_done |-> (chk_writes == (nwt_fail ? 0 : CHK_COLS)))
