@@ -803,3 +803,163 @@ match their ports by name:
 
    bind vl_top vl_axis_chk u_axis_chk (.*);
    bind vl_top vl_apb_chk u_apb_chk (.*);
+
+7. Formal proofs
+================
+
+``make formal`` proves the ownership, allocation, commit, counter and progress
+rules of the block with SymbiYosys. Each proof reads one or two units at small
+sizes into a harness in ``dv/formal``, leaves every input of the harness free
+except for the assumptions listed below, and states its property as immediate
+assertions. The proofs are full proofs, by k-induction (``smtbmc`` with
+yices) or by PDR (``abc pdr``). A proof that fails, ends undecided, reports an
+error or runs past its wall-clock budget counts as a failure.
+
+The list ``dv/formal/proofs.txt`` names each proof, its ``.sby`` file, its
+task and its budget in seconds. ``scripts/formal.py`` runs the proofs in
+parallel, ``JOBS`` at a time, prints one line per property with its result, proof kind
+and run time, ends with ``N passed, N failed`` and exits nonzero on any
+failure.
+
+7.1 Harnesses
+-------------
+
+Every harness applies reset in its first cycle only. The harnesses are listed
+below.
+
+=======================  ===========================  ==================================  ====================================================
+Harness                  Units                        Sizes                               Environment
+=======================  ===========================  ==================================  ====================================================
+``fv_act.sv``            ``vl_act``                   order 3, memory 1                   a coefficient write never names ``seq_coef_bank``
+``fv_cfr.sv``            ``vl_pk``, ``vl_cpg``        one pass, six generators            qualification cut free, pulse writes only to a bank
+                                                                                          not shown in ``cpg_bank_busy``
+``fv_fsc.sv``            ``vl_fsc``                   two carriers                        measurement, evaluation and tap synthesis cut free,
+                                                                                          ``seq_commit_apply`` only in a frame-start cycle
+                                                                                          with ``seq_commit_pending``
+``fv_reg_seq.sv``        ``vl_reg``, ``vl_seq``       two carriers, order 3, memory 1,    APB4 master, capture window answered 1 to 3 cycles
+                                                      capture 1,024, ``FRAME_LOG2`` 10    after the request, commit synthesis done within
+                                                                                          3,072 cycles of ``seq_synth_req``
+``fv_seq_bank.sv``       ``vl_seq``                   order 3, capture 1,024,             one capture per ``seq_cap_start`` with ``cap_busy`` low
+                                                      ``FRAME_LOG2`` 10                   in its end cycle, one Newton step per
+                                                                                          ``seq_nwt_start``, candidate writes within the step
+                                                                                          to ``seq_nwt_bank`` of the previous cycle, host
+                                                                                          writes and swaps only where allowed
+``fv_seq_cnt.sv``        ``vl_seq``                   counters of 4 bits (``COUNT_W``)    event inputs and clears free
+=======================  ===========================  ==================================  ====================================================
+
+An assumption on a neighbouring unit is that unit's own guarantee, and a bound
+checker asserts it in every simulation (``vl_seq_chk``, ``vl_cpg_chk``,
+``vl_fsc_chk``, ``vl_nwt_chk``, ``vl_cap_chk``, ``vl_reg_chk`` and
+``vl_apb_chk``). ``fv_seq_cnt.sv`` checks the ten counters that its ports feed
+directly (underflow, unserved peaks, limiter clips and capture rejects). The
+other five share the same counter logic.
+
+7.2 Properties
+--------------
+
+The proved properties are listed below. Each is also written as a concurrent
+assertion in the bound checker named in the last column, so the simulator and
+Verilator check it in every test.
+
+=========================  ==========================================================  =============  ==================================
+Property                   Statement                                                   Proof          Bound checker
+=========================  ==========================================================  =============  ==================================
+``act_one_bank``           the products of a slot take one whole bank, the one that    k-induction    ``vl_act_chk``, one bank per slot
+                           ``seq_coef_bank`` named when the slot was at stage 18
+``act_write_idle_bank``    no coefficient write lands in the bank in use               k-induction    ``vl_act_chk``
+``cpg_pulse_one_bank``     a generator keeps its bank through a pulse, shows it busy,  k-induction    ``vl_cpg_chk`` ``a_bank_stable``,
+                           and no pulse write reaches it                                              ``a_running_bank_busy``,
+                                                                                                      ``a_write_read_bank``
+``seq_engine_bank``        engine and host coefficient writes name neither the         k-induction    ``vl_seq_chk``
+                           active nor the committed bank                                              ``a_no_write_to_live_banks``,
+                                                                                                      ``a_no_host_write_to_live_banks``
+``pk_served_once``         a qualified peak gives exactly one start or one unserved    k-induction    ``vl_pk_chk``
+                           count, and neither comes without it
+``pk_start_free``          a start reaches a generator that is idle or in the last     k-induction    ``vl_cpg_chk``
+                           tap of its pulse                                                           ``a_start_while_running``
+``seq_commit_apply``       a commit applies only in a frame-start cycle while          PDR            ``vl_seq_chk``
+                           pending, the active registers take the shadow values                       ``a_apply_at_frame_start``,
+                           at that edge only, and COMMIT_PEND clears with                             ``a_apply_ends_commit``,
+                           COMMIT_DONE set                                                            ``vl_reg_chk`` ``a_active_on_apply``,
+                                                                                                      ``a_active_held``
+``fsc_commit_swap``        at the same edge the pulse bank swaps and the weights       k-induction    ``vl_fsc_chk`` ``a_commit_swap``,
+                           and bank validity of the synthesis take effect. Bank                       ``a_bank_on_apply``,
+                           and weights change at no other edge but an update swap                     ``a_weight_on_apply``
+``reg_shadow_refused``     a shadow write whose first access cycle sees COMMIT_PEND    PDR            ``vl_reg_chk`` ``a_shadow_decision``,
+                           ends with ``pslverr``, a shadow register changes only by                   ``a_shadow_frozen``,
+                           a write accepted with COMMIT_PEND clear, and no commit                     ``a_commit_not_pending``
+                           is issued while one is pending
+``seq_cnt_clear``          a clear that meets an increment leaves the count at one     k-induction    ``vl_seq_chk``
+                           and the overflow bit clear                                                 ``a_clear_keeps_increment``
+``seq_cnt_increment``      an event adds exactly one below the maximum, and the        k-induction    ``vl_seq_chk`` ``a_increment``,
+                           count and overflow bit hold without an event or a clear                    ``a_hold``
+``seq_cnt_saturate``       an event at the maximum keeps the count, sets the sticky    k-induction    ``vl_seq_chk`` ``a_saturate``,
+                           overflow bit and ``STATUS.CNT_OVF``, and only a clear                      ``a_overflow_sticky``,
+                           drops the overflow bit                                                     ``a_overflow_status``
+``reg_apb_complete``       every transfer completes after one wait state, a            PDR            ``vl_reg_chk``
+                           ``CAP_DATA`` read after at most four                                       ``a_ready_in_second_cycle``,
+                                                                                                      ``a_cap_read_completes``
+``seq_commit_progress``    a frame start with the pulse ready applies the commit,      k-induction    ``vl_seq_chk``
+                           and COMMIT_PEND is set for at most 3,072 + 2^FRAME_LOG2                    ``a_apply_when_ready``,
+                           cycles                                                                     ``a_commit_bound``
+=========================  ==========================================================  =============  ==================================
+
+The proofs of ``pk_start_free``, ``seq_engine_bank`` and
+``seq_commit_progress`` carry supporting invariants, proved with the property.
+For ``pk_start_free`` they tie the allocation count of each generator in
+``vl_pk`` to the start delay line and the tap position in ``vl_cpg``. For
+``seq_engine_bank`` they tie the candidate bank to the engine state and the
+trial. For ``seq_commit_progress`` they tie the age of the pending commit to the
+synthesis age and to the frame counter.
+
+Every proof was also run once on a copy of the tree with a one-line fault in
+the unit it covers (14 faults, one per proof). None passed: eight ended with a
+counterexample and six undecided, which ``make formal`` counts as failures.
+
+7.3 Results
+-----------
+
+The results of ``make formal JOBS=2`` are listed below.
+
+=======================  ======  ====================  ========
+Property                 Result  Proof                 Time (s)
+=======================  ======  ====================  ========
+``act_one_bank``         PASS    k-induction depth 20       2.4
+``act_write_idle_bank``  PASS    k-induction depth 20       1.9
+``cpg_pulse_one_bank``   PASS    k-induction depth 4        2.9
+``seq_engine_bank``      PASS    k-induction depth 4        3.4
+``pk_served_once``       PASS    k-induction depth 4        2.7
+``pk_start_free``        PASS    k-induction depth 4        4.1
+``seq_commit_apply``     PASS    PDR                       14.8
+``fsc_commit_swap``      PASS    k-induction depth 3        4.3
+``reg_shadow_refused``   PASS    PDR                       24.2
+``seq_cnt_clear``        PASS    k-induction depth 4        1.8
+``seq_cnt_increment``    PASS    k-induction depth 4        1.6
+``seq_cnt_saturate``     PASS    k-induction depth 4        3.7
+``reg_apb_complete``     PASS    PDR                       15.2
+``seq_commit_progress``  PASS    k-induction depth 3        5.1
+=======================  ======  ====================  ========
+
+All 14 proofs passed in 45 s of wall-clock time. A k-induction depth is the
+induction length that sby reports. The budget of each proof in
+``dv/formal/proofs.txt`` is 120 to 240 s.
+
+7.4 Limits
+----------
+
+The proofs leave out the following:
+
+* Reset in mid-operation. Reset is asserted in the first cycle only, and the
+  reset tests of section 4 cover the rest.
+* The sample datapaths. The qualification of ``vl_pk`` (CORDIC magnitude,
+  window and threshold) is a free input of ``fv_cfr.sv``, and the measurement,
+  evaluation and tap synthesis of ``vl_fsc`` are free in ``fv_fsc.sv``. No
+  proof checks an arithmetic result.
+* ``vl_nwt``, ``vl_cap`` and the fair-share synthesis time appear only as
+  assumptions, which their bound checkers assert in simulation.
+* The default build. The proofs run at the sizes of section 7.1 only. The
+  frame length is proved at 2^10 only, which gives the most frame starts
+  inside the synthesis bound, and ``a_commit_bound`` checks the bound at every
+  frame length in simulation.
+* The 31-bit counters. The counter logic is proved at ``COUNT_W`` 4, and the
+  overflow of the full width is not reached in simulation (section 5).
