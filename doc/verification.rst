@@ -901,7 +901,9 @@ Property                   Statement                                            
                                                                                                       ``a_cap_read_completes``
 ``seq_commit_progress``    a frame start with the pulse ready applies the commit,      k-induction    ``vl_seq_chk``
                            and COMMIT_PEND is set for at most 3,072 + 2^FRAME_LOG2                    ``a_apply_when_ready``,
-                           cycles                                                                     ``a_commit_bound``
+                           cycles, so the commit applies at the fifth frame start                     ``a_commit_bound``
+                           after the command at the latest (the second at the
+                           default ``FRAME_LOG2`` of 15)
 =========================  ==========================================================  =============  ==================================
 
 The proofs of ``pk_start_free``, ``seq_engine_bank`` and
