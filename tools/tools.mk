@@ -26,3 +26,16 @@ ELAB_CMD         = gatesyn lint --top vl_top --rules chip --no-latches \
 # Synthesis at the slow corner
 # ----------------------------------------------------------------------------
 SYNTH_CMD        = gatesyn tools/synth.tcl
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# The netlist GLS_NETLIST runs in four states from X with the platform's RVT
+# cell models. Specify blocks are left out, so no cell delay and no timing
+# check is simulated. empty.v gives the physical-only cells.
+GLS_CELL_DIR     = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELL_MODELS  = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_SIM_OPTIONS  = -nospecify --timescale 1ns/1ps \
+                   $(foreach model,$(GLS_CELL_MODELS),-v $(model)) $(abspath $(GLS_NETLIST))
+GLS_SIM_TEMPLATE = $(SIM_TEMPLATE) $(GLS_SIM_OPTIONS)
+XSTART_SIM       = poppy sim $(GLS_SIM_OPTIONS) -f dv/gate/vl_xstart_tb.f --top vl_xstart_tb --seed 1
