@@ -17,7 +17,8 @@ include tools/tools.mk
 include syn/libs.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-header \
-        test-sim test-unit test-verilator targets synth mutants mutants-prove tables clean
+        test-sim test-unit test-verilator targets synth gls xstart gate-netlist mutants \
+        mutants-prove tables clean
 
 all: lint test elab
 
@@ -108,6 +109,34 @@ synth:
 	$(SYNTH_CMD) $(BUILD)/synth syn/vl_top.sdc $(RTL_F) $(JOBS) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) \
 	    > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
 	cat $(BUILD)/synth/summary.txt
+
+# ----------------------------------------------------------------------------
+# Gate-level runs of the synthesized netlist, outside CI
+# ----------------------------------------------------------------------------
+# Both runs take the netlist that make synth left in BUILD and fail without it.
+GLS_NETLIST  = $(BUILD)/synth/vl_top.v
+GLS_TEST     = cfr8
+GLS_TIMEOUT  = 3600
+
+gate-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -s $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
+
+gls: gate-netlist
+	$(PYTHON) dv/run_tests.py --list $(TESTS) --only $(GLS_TEST) --out $(BUILD)/gls -j 1 \
+	    --tb-list dv/gate/vl_gls.f --sim '$(GLS_SIM_TEMPLATE)' \
+	    --sim-define '$(SIM_DEFINE)' --timeout $(GLS_TIMEOUT)
+
+# The run passes only on exit 0 with its result line, so a compile error, a
+# missing cell model or a failed assertion each fail it.
+xstart: gate-netlist
+	@mkdir -p $(BUILD)/xstart
+	@start=$$(date +%s); \
+	$(XSTART_SIM) > $(BUILD)/xstart/sim.log 2>&1; \
+	status=$$?; \
+	grep -E '^TEST ' $(BUILD)/xstart/sim.log; \
+	echo "xstart: exit $$status, $$(( $$(date +%s) - start )) s, log $(BUILD)/xstart/sim.log"; \
+	[ $$status -eq 0 ] && grep -qE '^TEST xstart PASS$$' $(BUILD)/xstart/sim.log
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy of the tree

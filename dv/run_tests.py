@@ -123,10 +123,10 @@ def flatten(path, lines):
     return lines
 
 
-def write_flist(folder):
+def write_flist(folder, tb_list=TB_LIST):
     path = os.path.join(folder, "files.f")
     with open(path, "w") as handle:
-        handle.write("\n".join(flatten(TB_LIST, [])) + "\n")
+        handle.write("\n".join(flatten(tb_list, [])) + "\n")
     return path
 
 
@@ -161,7 +161,7 @@ def defines(test, template):
 
 def simulator_command(test, arguments, folder, trace):
     fields = {
-        "flist": write_flist(folder),
+        "flist": write_flist(folder, arguments.tb_list),
         "top": TOP,
         "seed": test.seed,
         "defines": " ".join(shlex.quote(item) for item in defines(test, arguments.sim_define)),
@@ -258,6 +258,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--only", nargs="+", help="run only these test names")
     parser.add_argument("--sim", help="simulator command template")
+    parser.add_argument("--tb-list", default=TB_LIST,
+                        help="testbench file list, relative to the root")
     parser.add_argument("--sim-random-init", default="",
                         help="extra simulator options for tests marked random_init")
     parser.add_argument("--sim-define", default="+define+{name}={value}",

@@ -15,6 +15,7 @@ dv/checkers/vl_cap_chk.sv
 dv/checkers/vl_nwt_chk.sv
 dv/checkers/vl_nwt_solve_chk.sv
 dv/checkers/vl_bind.sv
+dv/checkers/vl_bind_ports.sv
 dv/tb/vl_tb_if.sv
 dv/tb/vl_tb_pkg.sv
 dv/tb/tb.sv

@@ -34,7 +34,3 @@ bind vl_nwt vl_nwt_chk #(
 ) u_nwt_chk (.*);
 
 bind vl_nwt_solve vl_nwt_solve_chk #(.NUM_COLS(NUM_COLS)) u_solve_chk (.*);
-
-bind vl_top vl_axis_chk u_axis_chk (.*);
-
-bind vl_top vl_apb_chk u_apb_chk (.*);

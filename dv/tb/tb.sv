@@ -40,12 +40,21 @@ module tb;
       .rst_n(sys.rst_n)
   );
 
+`ifdef TB_GATE
+  // The netlist has the default build fixed in it and takes no parameters
+  initial
+    if (NUM_CARRIERS != 8 || DPD_ORDER != 7 || DPD_MEMORY != 4 || CAP_DEPTH != 4096)
+      $fatal(1, "tb: the netlist holds the default build only");
+
+  vl_top dut (
+`else
   vl_top #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .DPD_ORDER   (DPD_ORDER),
       .DPD_MEMORY  (DPD_MEMORY),
       .CAP_DEPTH   (CAP_DEPTH)
   ) dut (
+`endif
       .clk          (clk),
       .rst_n        (sys.rst_n),
       .s_axis_tvalid(axis.tvalid),
