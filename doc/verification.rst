@@ -803,3 +803,50 @@ match their ports by name:
 
    bind vl_top vl_axis_chk u_axis_chk (.*);
    bind vl_top vl_apb_chk u_apb_chk (.*);
+
+6.1 Gate-level runs
+-------------------
+
+``make gls`` and ``make xstart`` run the flat netlist that ``make synth``
+writes, with the platform's RVT cell models and the behavioral RAM models of
+``rtl/models``. Both fail when the netlist is missing. Cell delays, timing
+checks and the layout are not simulated, so neither run says anything about
+timing. Every flop starts unknown, with no random start state, and only the
+default build is run, because the netlist has its parameters fixed.
+
+``make gls`` runs ``cfr8`` of the test list with the macro ``TB_GATE``
+defined. It is the shortest test that commits carriers, runs both CFR passes
+on eight carriers and sends every sample through the actuator, and its trace
+is checked by the model exactly as in an RTL run. The unit checkers of
+``vl_bind.sv`` are left out, because their units and internal signals are
+flattened away. ``vl_axis_chk`` and ``vl_apb_chk`` stay bound to the ports.
+The CFR hold of the ``H`` records is read from the output of its flop in the
+netlist, so a renamed flop stops the build. The run does not cover the
+adaptation loop, the fair-share controller, reset in mid-traffic or the other
+tests of the list.
+
+``make xstart`` runs the testbench ``dv/gate/vl_xstart_tb.sv``. Reset falls
+before the first clock edge and is held for 16 cycles. After its release the
+stream carries random samples from edge 8 to edge 1,500, and ``ID``,
+``STATUS`` and an unmapped address are read four times, 300 cycles apart. The
+checks are listed below.
+
+==============================  ===========================================================
+Check                           Rule
+==============================  ===========================================================
+known in reset                  ``s_axis_tready``, ``dac_valid``, ``pready``, ``pslverr``
+                                and ``irq`` are 0 or 1 from the second edge of reset
+known after release             the same five outputs are 0 or 1 at each of the 2,048
+                                edges after release
+ready                           ``s_axis_tready`` is high from the fourth rising edge after
+                                release, edge 0 of the interface specification, section 2.1
+interrupt                       ``irq`` is low, because ``IRQ_EN`` keeps its reset value
+reads                           ``ID`` reads 0x564C4450, ``STATUS`` reads a known value,
+                                both without ``pslverr``, and the unmapped read returns
+                                ``pslverr``
+port checkers                   ``vl_axis_chk`` and ``vl_apb_chk``, bound to the ports
+==============================  ===========================================================
+
+The test passes only when the simulator exits without error and prints
+``TEST xstart PASS``. It does not check ``prdata`` outside the reads, the DAC
+samples or any internal state.
