@@ -115,7 +115,7 @@ synth:
 # ----------------------------------------------------------------------------
 # Both runs take the netlist that make synth left in BUILD and fail without it.
 GLS_NETLIST  = $(BUILD)/synth/vl_top.v
-GLS_TEST     = cfr8
+GLS_TEST     = cfr8 regs reset_mid
 GLS_TIMEOUT  = 3600
 
 gate-netlist:

@@ -92,12 +92,10 @@ module vl_xstart_tb;
     if (errors <= 20) $error("edge %0d after release: %s", edge_after, text);
   endfunction
 
-  // Checked from the second edge of reset, once the synchronizer output has
-  // been low across a whole cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_edges++;
-      if (reset_edges >= 2 && $isunknown({s_axis_tready, dac_valid, pready, pslverr, irq}))
+      if ($isunknown({s_axis_tready, dac_valid, pready, pslverr, irq}))
         fail($sformatf("control output unknown in reset: tready %b dac_valid %b pready %b pslverr %b irq %b",
                        s_axis_tready, dac_valid, pready, pslverr, irq));
     end else if (edge_after >= 0 && edge_after < CHECK_CYCLES) begin
@@ -184,6 +182,7 @@ module vl_xstart_tb;
 
     wait (edge_after >= CHECK_CYCLES);
     @(posedge clk);
+    if (reset_edges != RESET_CYCLES) fail($sformatf("%0d edges checked in reset", reset_edges));
     if (checked_edges != CHECK_CYCLES) fail($sformatf("%0d edges checked", checked_edges));
     if (errors == 0) $display("TEST xstart PASS");
     else $display("TEST xstart FAIL %0d unknown or wrong control outputs", errors);
