@@ -814,16 +814,17 @@ checks and the layout are not simulated, so neither run says anything about
 timing. Every flop starts unknown, with no random start state, and only the
 default build is run, because the netlist has its parameters fixed.
 
-``make gls`` runs ``cfr8`` of the test list with the macro ``TB_GATE``
-defined. It is the shortest test that commits carriers, runs both CFR passes
-on eight carriers and sends every sample through the actuator, and its trace
-is checked by the model exactly as in an RTL run. The unit checkers of
+``make gls`` runs ``cfr8``, ``regs`` and ``reset_mid`` of the test list with
+the macro ``TB_GATE`` defined. ``cfr8`` is the shortest test that commits
+carriers, runs both CFR passes on eight carriers and sends every sample
+through the actuator. ``regs`` reads every reset value and register, and
+``reset_mid`` resets the block in traffic and inside an APB transfer. Each
+trace is checked by the model exactly as in an RTL run. The unit checkers of
 ``vl_bind.sv`` are left out, because their units and internal signals are
 flattened away. ``vl_axis_chk`` and ``vl_apb_chk`` stay bound to the ports.
 The CFR hold of the ``H`` records is read from the output of its flop in the
 netlist, so a renamed flop stops the build. The run does not cover the
-adaptation loop, the fair-share controller, reset in mid-traffic or the other
-tests of the list.
+adaptation loop, the fair-share controller or the other tests of the list.
 
 ``make xstart`` runs the testbench ``dv/gate/vl_xstart_tb.sv``. Reset falls
 before the first clock edge and is held for 16 cycles. After its release the
@@ -835,7 +836,7 @@ checks are listed below.
 Check                           Rule
 ==============================  ===========================================================
 known in reset                  ``s_axis_tready``, ``dac_valid``, ``pready``, ``pslverr``
-                                and ``irq`` are 0 or 1 from the second edge of reset
+                                and ``irq`` are 0 or 1 at every edge in reset
 known after release             the same five outputs are 0 or 1 at each of the 2,048
                                 edges after release
 ready                           ``s_axis_tready`` is high from the fourth rising edge after
