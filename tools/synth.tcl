@@ -53,6 +53,12 @@ report_tns -max
 report_wns -min
 report_checks -path_count 20 -format end
 report_checks -path_count 3
+report_estimate -path_count 4
+
+# APB inputs, whose budget is the period less the input delay
+set apb_inputs [get_ports {psel penable pwrite paddr* pwdata* pstrb* pprot*}]
+report_checks -from $apb_inputs -path_count 10 -format end
+report_checks -from $apb_inputs -path_count 1
 report_cell_usage
 write_netlist $out_dir/vl_top.v
 
