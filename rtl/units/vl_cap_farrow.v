@@ -168,6 +168,8 @@ module vl_cap_farrow #(
   reg                 farrow_yv_s5;
   reg                 farrow_sum_s6;
   reg                 farrow_sum_s7;
+  reg                 farrow_sum_s8;
+  reg                 farrow_sum_s9;
   reg [FARROW_AW-1:0] farrow_y_addr;
 
   always @(posedge clk or negedge rst_n) begin
@@ -181,6 +183,8 @@ module vl_cap_farrow #(
       farrow_yv_s5  <= 1'b0;
       farrow_sum_s6 <= 1'b0;
       farrow_sum_s7 <= 1'b0;
+      farrow_sum_s8 <= 1'b0;
+      farrow_sum_s9 <= 1'b0;
       farrow_y_addr <= {FARROW_AW{1'b0}};
     end else begin
       farrow_fv_s0  <= farrow_f_rd_en;
@@ -192,6 +196,8 @@ module vl_cap_farrow #(
       farrow_yv_s5  <= farrow_yv_s4;
       farrow_sum_s6 <= farrow_yv_s5 && (farrow_y_addr >= FARROW_FIRST_SUM);
       farrow_sum_s7 <= farrow_sum_s6;
+      farrow_sum_s8 <= farrow_sum_s7;
+      farrow_sum_s9 <= farrow_sum_s8;
       if (farrow_clear) farrow_y_addr <= {FARROW_AW{1'b0}};
       else if (farrow_yv_s5) farrow_y_addr <= farrow_y_addr + 1'b1;
     end
@@ -206,6 +212,8 @@ module vl_cap_farrow #(
   reg [             FARROW_IQ_W-1:0] farrow_u_s3;
   reg [             FARROW_IQ_W-1:0] farrow_u_s4;
   reg [             FARROW_IQ_W-1:0] farrow_u_s5;
+  reg [             FARROW_IQ_W-1:0] farrow_u_s6;
+  reg [             FARROW_IQ_W-1:0] farrow_u_s7;
 
   always @(posedge clk) begin
     if (farrow_fv_s0) begin
@@ -216,6 +224,8 @@ module vl_cap_farrow #(
     farrow_u_s3 <= farrow_u_s2;
     farrow_u_s4 <= farrow_u_s3;
     farrow_u_s5 <= farrow_u_s4;
+    farrow_u_s6 <= farrow_u_s5;
+    farrow_u_s7 <= farrow_u_s6;
   end
 
   // ===========================================================================
@@ -223,13 +233,6 @@ module vl_cap_farrow #(
   // ===========================================================================
   reg [VL_SAMPLE_W-1:0] farrow_y_re_s5;
   reg [VL_SAMPLE_W-1:0] farrow_y_im_s5;
-
-  // Each fit sum takes y from its own register copy, because one register
-  // driving twelve multipliers misses the clock on its wire load alone.
-  (* keep *) reg [VL_SAMPLE_W-1:0] farrow_y_re_dy_s5;
-  (* keep *) reg [VL_SAMPLE_W-1:0] farrow_y_im_dy_s5;
-  (* keep *) reg [VL_SAMPLE_W-1:0] farrow_y_re_gy_s5;
-  (* keep *) reg [VL_SAMPLE_W-1:0] farrow_y_im_gy_s5;
 
   genvar part;
   generate
@@ -275,15 +278,11 @@ module vl_cap_farrow #(
 
       if (part == 0) begin : g_re
         always @(posedge clk) begin
-          farrow_y_re_s5    <= farrow_sat(farrow_y_wide);
-          farrow_y_re_dy_s5 <= farrow_sat(farrow_y_wide);
-          farrow_y_re_gy_s5 <= farrow_sat(farrow_y_wide);
+          farrow_y_re_s5 <= farrow_sat(farrow_y_wide);
         end
       end else begin : g_im
         always @(posedge clk) begin
-          farrow_y_im_s5    <= farrow_sat(farrow_y_wide);
-          farrow_y_im_dy_s5 <= farrow_sat(farrow_y_wide);
-          farrow_y_im_gy_s5 <= farrow_sat(farrow_y_wide);
+          farrow_y_im_s5 <= farrow_sat(farrow_y_wide);
         end
       end
     end
@@ -294,10 +293,149 @@ module vl_cap_farrow #(
   assign farrow_y_wr_data = {farrow_y_im_s5, farrow_y_re_s5};
 
   // ===========================================================================
+  // Fit regressors du and g, aligned with u in stage 4
+  // ===========================================================================
+  // du[n] = (u[n+1] - u[n-1]) >>> 1 is zero where u[n+1] was not read.
+  // g = p * u >>> 15 with p = min(|u|^2 >> 14, 32767), so g stays within
+  // 16 bits and keeps its resolution at low drive.
+  localparam integer FARROW_MAG_W = 2 * VL_SAMPLE_W;
+  localparam integer FARROW_P_SHIFT = 14;
+  localparam integer FARROW_P_W = VL_SAMPLE_W - 1;
+  localparam integer FARROW_G_SHIFT = 15;
+
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u1_re;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u1_im;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u2_re;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u2_im;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u3_re;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u3_im;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u4_re;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_u4_im;
+  wire signed [     VL_SAMPLE_W:0] farrow_d2_re;
+  wire signed [     VL_SAMPLE_W:0] farrow_d2_im;
+  wire        [    FARROW_P_W-1:0] farrow_p;
+  wire        [FARROW_P_SHIFT-1:0] farrow_gmag_unused;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_p_w;
+  wire        [FARROW_G_SHIFT-1:0] farrow_g_re_unused;
+  wire        [FARROW_G_SHIFT-1:0] farrow_g_im_unused;
+  wire                             farrow_g_re_top_unused;
+  wire                             farrow_g_im_top_unused;
+  wire                             farrow_d2_re_unused;
+  wire                             farrow_d2_im_unused;
+  wire        [   VL_SAMPLE_W-1:0] farrow_du_re_w;
+  wire        [   VL_SAMPLE_W-1:0] farrow_du_im_w;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_g_re_s4;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_g_im_s4;
+
+  reg signed  [FARROW_GPROD_W-1:0] farrow_gm_re_s2;
+  reg signed  [FARROW_GPROD_W-1:0] farrow_gm_im_s2;
+  reg         [  FARROW_MAG_W-1:0] farrow_gmag_s3;
+  reg signed  [FARROW_GPROD_W-1:0] farrow_gp_re_s4;
+  reg signed  [FARROW_GPROD_W-1:0] farrow_gp_im_s4;
+  reg signed  [   VL_SAMPLE_W-1:0] farrow_du_re_s4;
+  reg signed  [   VL_SAMPLE_W-1:0] farrow_du_im_s4;
+
+  assign farrow_u1_re = farrow_u_s1[VL_SAMPLE_W-1:0];
+  assign farrow_u1_im = farrow_u_s1[FARROW_IQ_W-1:VL_SAMPLE_W];
+  assign farrow_u2_re = farrow_u_s2[VL_SAMPLE_W-1:0];
+  assign farrow_u2_im = farrow_u_s2[FARROW_IQ_W-1:VL_SAMPLE_W];
+  assign farrow_u3_re = farrow_u_s3[VL_SAMPLE_W-1:0];
+  assign farrow_u3_im = farrow_u_s3[FARROW_IQ_W-1:VL_SAMPLE_W];
+  assign farrow_u4_re = farrow_u_s4[VL_SAMPLE_W-1:0];
+  assign farrow_u4_im = farrow_u_s4[FARROW_IQ_W-1:VL_SAMPLE_W];
+
+  // u_s2 holds u[n+1] and u_s4 holds u[n-1] while u_s3 holds u[n]
+  assign farrow_d2_re = farrow_u2_re - farrow_u4_re;
+  assign farrow_d2_im = farrow_u2_im - farrow_u4_im;
+  assign {farrow_du_re_w, farrow_d2_re_unused} = farrow_d2_re;
+  assign {farrow_du_im_w, farrow_d2_im_unused} = farrow_d2_im;
+
+  always @(posedge clk) begin
+    farrow_du_re_s4 <= farrow_yv_s2 ? farrow_du_re_w : {VL_SAMPLE_W{1'b0}};
+    farrow_du_im_s4 <= farrow_yv_s2 ? farrow_du_im_w : {VL_SAMPLE_W{1'b0}};
+  end
+
+  assign farrow_p = (|farrow_gmag_s3[FARROW_MAG_W-1:FARROW_P_SHIFT+FARROW_P_W]) ?
+      {FARROW_P_W{1'b1}} : farrow_gmag_s3[FARROW_P_SHIFT+:FARROW_P_W];
+  assign farrow_p_w = {1'b0, farrow_p};
+  assign farrow_gmag_unused = farrow_gmag_s3[FARROW_P_SHIFT-1:0];
+
+  always @(posedge clk) begin
+    farrow_gm_re_s2 <= farrow_u1_re * farrow_u1_re;
+    farrow_gm_im_s2 <= farrow_u1_im * farrow_u1_im;
+    farrow_gmag_s3  <= farrow_gm_re_s2 + farrow_gm_im_s2;
+    farrow_gp_re_s4 <= farrow_p_w * farrow_u3_re;
+    farrow_gp_im_s4 <= farrow_p_w * farrow_u3_im;
+  end
+
+  assign {farrow_g_re_top_unused, farrow_g_re_s4, farrow_g_re_unused} = farrow_gp_re_s4;
+  assign {farrow_g_im_top_unused, farrow_g_im_s4, farrow_g_im_unused} = farrow_gp_im_s4;
+
+  // ===========================================================================
+  // Operand lines
+  // ===========================================================================
+  // Each product group reads its operands at a stage of its own, so that no
+  // register drives more than two multipliers. Copies in one stage would be
+  // merged by synthesis as equal registers.
+  reg signed [ VL_SAMPLE_W-1:0] farrow_du_re_s5;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_du_im_s5;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_du_re_s6;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_du_im_s6;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_du_re_s7;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_du_im_s7;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_g_re_s5;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_g_im_s5;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_g_re_s6;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_g_im_s6;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_g_re_s7;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_g_im_s7;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_y_re_s6;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_y_im_s6;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_y_re_s7;
+  reg signed [ VL_SAMPLE_W-1:0] farrow_y_im_s7;
+  reg        [FARROW_MAG_W-1:0] farrow_gmag_s4;
+  reg        [FARROW_MAG_W-1:0] farrow_gmag_s5;
+  reg        [FARROW_MAG_W-1:0] farrow_gmag_s6;
+
+  always @(posedge clk) begin
+    farrow_du_re_s5 <= farrow_du_re_s4;
+    farrow_du_im_s5 <= farrow_du_im_s4;
+    farrow_du_re_s6 <= farrow_du_re_s5;
+    farrow_du_im_s6 <= farrow_du_im_s5;
+    farrow_du_re_s7 <= farrow_du_re_s6;
+    farrow_du_im_s7 <= farrow_du_im_s6;
+    farrow_g_re_s5  <= farrow_g_re_s4;
+    farrow_g_im_s5  <= farrow_g_im_s4;
+    farrow_g_re_s6  <= farrow_g_re_s5;
+    farrow_g_im_s6  <= farrow_g_im_s5;
+    farrow_g_re_s7  <= farrow_g_re_s6;
+    farrow_g_im_s7  <= farrow_g_im_s6;
+    farrow_y_re_s6  <= farrow_y_re_s5;
+    farrow_y_im_s6  <= farrow_y_im_s5;
+    farrow_y_re_s7  <= farrow_y_re_s6;
+    farrow_y_im_s7  <= farrow_y_im_s6;
+    farrow_gmag_s4  <= farrow_gmag_s3;
+    farrow_gmag_s5  <= farrow_gmag_s4;
+    farrow_gmag_s6  <= farrow_gmag_s5;
+  end
+
+  wire signed [VL_SAMPLE_W-1:0] farrow_u5_re;
+  wire signed [VL_SAMPLE_W-1:0] farrow_u5_im;
+  wire signed [VL_SAMPLE_W-1:0] farrow_u6_re;
+  wire signed [VL_SAMPLE_W-1:0] farrow_u6_im;
+  wire signed [VL_SAMPLE_W-1:0] farrow_u7_re;
+  wire signed [VL_SAMPLE_W-1:0] farrow_u7_im;
+
+  assign farrow_u5_re = farrow_u_s5[VL_SAMPLE_W-1:0];
+  assign farrow_u5_im = farrow_u_s5[FARROW_IQ_W-1:VL_SAMPLE_W];
+  assign farrow_u6_re = farrow_u_s6[VL_SAMPLE_W-1:0];
+  assign farrow_u6_im = farrow_u_s6[FARROW_IQ_W-1:VL_SAMPLE_W];
+  assign farrow_u7_re = farrow_u_s7[VL_SAMPLE_W-1:0];
+  assign farrow_u7_im = farrow_u_s7[FARROW_IQ_W-1:VL_SAMPLE_W];
+
+  // ===========================================================================
   // Gain sums, conj(u) * y and |u|^2
   // ===========================================================================
-  wire signed [   VL_SAMPLE_W-1:0] farrow_u_re;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_u_im;
   wire signed [   VL_SAMPLE_W-1:0] farrow_y_re;
   wire signed [   VL_SAMPLE_W-1:0] farrow_y_im;
 
@@ -305,27 +443,22 @@ module vl_cap_farrow #(
   reg signed  [FARROW_GPROD_W-1:0] farrow_ii_s6;
   reg signed  [FARROW_GPROD_W-1:0] farrow_ri_s6;
   reg signed  [FARROW_GPROD_W-1:0] farrow_ir_s6;
-  reg signed  [FARROW_GPROD_W-1:0] farrow_uu_re_s6;
-  reg signed  [FARROW_GPROD_W-1:0] farrow_uu_im_s6;
   reg signed  [ FARROW_GSUM_W-1:0] farrow_ag_re_s7;
   reg signed  [ FARROW_GSUM_W-1:0] farrow_ag_im_s7;
   reg         [ FARROW_GSUM_W-1:0] farrow_bg_s7;
 
-  assign farrow_u_re = farrow_u_s5[VL_SAMPLE_W-1:0];
-  assign farrow_u_im = farrow_u_s5[FARROW_IQ_W-1:VL_SAMPLE_W];
   assign farrow_y_re = farrow_y_re_s5;
   assign farrow_y_im = farrow_y_im_s5;
 
+  // |u|^2 is the one of the g path, carried along
   always @(posedge clk) begin
-    farrow_rr_s6    <= farrow_u_re * farrow_y_re;
-    farrow_ii_s6    <= farrow_u_im * farrow_y_im;
-    farrow_ri_s6    <= farrow_u_re * farrow_y_im;
-    farrow_ir_s6    <= farrow_u_im * farrow_y_re;
-    farrow_uu_re_s6 <= farrow_u_re * farrow_u_re;
-    farrow_uu_im_s6 <= farrow_u_im * farrow_u_im;
+    farrow_rr_s6    <= farrow_u5_re * farrow_y_re;
+    farrow_ii_s6    <= farrow_u5_im * farrow_y_im;
+    farrow_ri_s6    <= farrow_u5_re * farrow_y_im;
+    farrow_ir_s6    <= farrow_u5_im * farrow_y_re;
     farrow_ag_re_s7 <= farrow_rr_s6 + farrow_ii_s6;
     farrow_ag_im_s7 <= farrow_ri_s6 - farrow_ir_s6;
-    farrow_bg_s7    <= {1'b0, farrow_uu_re_s6} + {1'b0, farrow_uu_im_s6};
+    farrow_bg_s7    <= {1'b0, farrow_gmag_s6};
   end
 
   vl_cap_acc #(
@@ -368,113 +501,9 @@ module vl_cap_farrow #(
   );
 
   // ===========================================================================
-  // Fit regressors du and g, aligned with u in stage 5
-  // ===========================================================================
-  // du[n] = (u[n+1] - u[n-1]) >>> 1 is zero where u[n+1] was not read.
-  // g = p * u >>> 15 with p = min(|u|^2 >> 14, 32767), so g stays within
-  // 16 bits and keeps its resolution at low drive.
-  localparam integer FARROW_MAG_W = 2 * VL_SAMPLE_W;
-  localparam integer FARROW_P_SHIFT = 14;
-  localparam integer FARROW_P_W = VL_SAMPLE_W - 1;
-  localparam integer FARROW_G_SHIFT = 15;
-
-  wire signed [   VL_SAMPLE_W-1:0] farrow_u2_re;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_u2_im;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_u3_re;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_u3_im;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_u4_re;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_u4_im;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_u5_re;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_u5_im;
-  wire signed [     VL_SAMPLE_W:0] farrow_d2_re;
-  wire signed [     VL_SAMPLE_W:0] farrow_d2_im;
-  wire        [    FARROW_P_W-1:0] farrow_p;
-  wire        [FARROW_P_SHIFT-1:0] farrow_gmag_unused;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_p_w;
-  wire        [FARROW_G_SHIFT-1:0] farrow_g_re_unused;
-  wire        [FARROW_G_SHIFT-1:0] farrow_g_im_unused;
-  wire                             farrow_g_re_top_unused;
-  wire                             farrow_g_im_top_unused;
-  wire                             farrow_d2_re_unused;
-  wire                             farrow_d2_im_unused;
-  wire        [   VL_SAMPLE_W-1:0] farrow_du_re_w;
-  wire        [   VL_SAMPLE_W-1:0] farrow_du_im_w;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_g_re;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_g_im;
-
-  reg signed  [FARROW_GPROD_W-1:0] farrow_gm_re_s3;
-  reg signed  [FARROW_GPROD_W-1:0] farrow_gm_im_s3;
-  reg         [  FARROW_MAG_W-1:0] farrow_gmag_s4;
-  reg signed  [FARROW_GPROD_W-1:0] farrow_gp_re_s5;
-  reg signed  [FARROW_GPROD_W-1:0] farrow_gp_im_s5;
-  reg signed  [   VL_SAMPLE_W-1:0] farrow_du_re_s5;
-  reg signed  [   VL_SAMPLE_W-1:0] farrow_du_im_s5;
-
-  assign farrow_u2_re = farrow_u_s2[VL_SAMPLE_W-1:0];
-  assign farrow_u2_im = farrow_u_s2[FARROW_IQ_W-1:VL_SAMPLE_W];
-  assign farrow_u3_re = farrow_u_s3[VL_SAMPLE_W-1:0];
-  assign farrow_u3_im = farrow_u_s3[FARROW_IQ_W-1:VL_SAMPLE_W];
-  assign farrow_u4_re = farrow_u_s4[VL_SAMPLE_W-1:0];
-  assign farrow_u4_im = farrow_u_s4[FARROW_IQ_W-1:VL_SAMPLE_W];
-  assign farrow_u5_re = farrow_u_s5[VL_SAMPLE_W-1:0];
-  assign farrow_u5_im = farrow_u_s5[FARROW_IQ_W-1:VL_SAMPLE_W];
-
-  // u_s3 holds u[n+1] and u_s5 holds u[n-1] while u_s4 holds u[n]
-  assign farrow_d2_re = farrow_u3_re - farrow_u5_re;
-  assign farrow_d2_im = farrow_u3_im - farrow_u5_im;
-  assign {farrow_du_re_w, farrow_d2_re_unused} = farrow_d2_re;
-  assign {farrow_du_im_w, farrow_d2_im_unused} = farrow_d2_im;
-
-  always @(posedge clk) begin
-    farrow_du_re_s5 <= farrow_yv_s3 ? farrow_du_re_w : {VL_SAMPLE_W{1'b0}};
-    farrow_du_im_s5 <= farrow_yv_s3 ? farrow_du_im_w : {VL_SAMPLE_W{1'b0}};
-  end
-
-  assign farrow_p = (|farrow_gmag_s4[FARROW_MAG_W-1:FARROW_P_SHIFT+FARROW_P_W]) ?
-      {FARROW_P_W{1'b1}} : farrow_gmag_s4[FARROW_P_SHIFT+:FARROW_P_W];
-  assign farrow_p_w = {1'b0, farrow_p};
-  assign farrow_gmag_unused = farrow_gmag_s4[FARROW_P_SHIFT-1:0];
-
-  always @(posedge clk) begin
-    farrow_gm_re_s3 <= farrow_u2_re * farrow_u2_re;
-    farrow_gm_im_s3 <= farrow_u2_im * farrow_u2_im;
-    farrow_gmag_s4  <= farrow_gm_re_s3 + farrow_gm_im_s3;
-    farrow_gp_re_s5 <= farrow_p_w * farrow_u4_re;
-    farrow_gp_im_s5 <= farrow_p_w * farrow_u4_im;
-  end
-
-  assign {farrow_g_re_top_unused, farrow_g_re, farrow_g_re_unused} = farrow_gp_re_s5;
-  assign {farrow_g_im_top_unused, farrow_g_im, farrow_g_im_unused} = farrow_gp_im_s5;
-
-  // ===========================================================================
   // Fit sums
   // ===========================================================================
-  vl_cap_xsum u_ud (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .xsum_clear(farrow_clear),
-      .xsum_en_s7(farrow_sum_s7),
-      .xsum_a_re (farrow_u5_re),
-      .xsum_a_im (farrow_u5_im),
-      .xsum_b_re (farrow_du_re_s5),
-      .xsum_b_im (farrow_du_im_s5),
-      .xsum_re   (farrow_ud_re),
-      .xsum_im   (farrow_ud_im)
-  );
-
-  vl_cap_xsum u_ug (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .xsum_clear(farrow_clear),
-      .xsum_en_s7(farrow_sum_s7),
-      .xsum_a_re (farrow_u5_re),
-      .xsum_a_im (farrow_u5_im),
-      .xsum_b_re (farrow_g_re),
-      .xsum_b_im (farrow_g_im),
-      .xsum_re   (farrow_ug_re),
-      .xsum_im   (farrow_ug_im)
-  );
-
+  // Operands in stage 5, sums enabled in stage 7
   vl_cap_xsum u_dg (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -482,53 +511,82 @@ module vl_cap_farrow #(
       .xsum_en_s7(farrow_sum_s7),
       .xsum_a_re (farrow_du_re_s5),
       .xsum_a_im (farrow_du_im_s5),
-      .xsum_b_re (farrow_g_re),
-      .xsum_b_im (farrow_g_im),
+      .xsum_b_re (farrow_g_re_s5),
+      .xsum_b_im (farrow_g_im_s5),
       .xsum_re   (farrow_dg_re),
       .xsum_im   (farrow_dg_im)
   );
 
-  vl_cap_xsum u_dy (
+  // Operands in stage 6, sums enabled in stage 8
+  vl_cap_xsum u_ud (
       .clk       (clk),
       .rst_n     (rst_n),
       .xsum_clear(farrow_clear),
-      .xsum_en_s7(farrow_sum_s7),
-      .xsum_a_re (farrow_du_re_s5),
-      .xsum_a_im (farrow_du_im_s5),
-      .xsum_b_re (farrow_y_re_dy_s5),
-      .xsum_b_im (farrow_y_im_dy_s5),
-      .xsum_re   (farrow_dy_re),
-      .xsum_im   (farrow_dy_im)
+      .xsum_en_s7(farrow_sum_s8),
+      .xsum_a_re (farrow_u6_re),
+      .xsum_a_im (farrow_u6_im),
+      .xsum_b_re (farrow_du_re_s6),
+      .xsum_b_im (farrow_du_im_s6),
+      .xsum_re   (farrow_ud_re),
+      .xsum_im   (farrow_ud_im)
   );
 
   vl_cap_xsum u_gy (
       .clk       (clk),
       .rst_n     (rst_n),
       .xsum_clear(farrow_clear),
-      .xsum_en_s7(farrow_sum_s7),
-      .xsum_a_re (farrow_g_re),
-      .xsum_a_im (farrow_g_im),
-      .xsum_b_re (farrow_y_re_gy_s5),
-      .xsum_b_im (farrow_y_im_gy_s5),
+      .xsum_en_s7(farrow_sum_s8),
+      .xsum_a_re (farrow_g_re_s6),
+      .xsum_a_im (farrow_g_im_s6),
+      .xsum_b_re (farrow_y_re_s6),
+      .xsum_b_im (farrow_y_im_s6),
       .xsum_re   (farrow_gy_re),
       .xsum_im   (farrow_gy_im)
   );
 
-  // |du|^2 and |g|^2
-  reg signed [FARROW_GPROD_W-1:0] farrow_dd_re_s6;
-  reg signed [FARROW_GPROD_W-1:0] farrow_dd_im_s6;
-  reg signed [FARROW_GPROD_W-1:0] farrow_gg_re_s6;
-  reg signed [FARROW_GPROD_W-1:0] farrow_gg_im_s6;
-  reg        [ FARROW_GSUM_W-1:0] farrow_dd_s7;
-  reg        [ FARROW_GSUM_W-1:0] farrow_gg_s7;
+  // Operands in stage 7, sums enabled in stage 9 and complete with
+  // farrow_done
+  vl_cap_xsum u_ug (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .xsum_clear(farrow_clear),
+      .xsum_en_s7(farrow_sum_s9),
+      .xsum_a_re (farrow_u7_re),
+      .xsum_a_im (farrow_u7_im),
+      .xsum_b_re (farrow_g_re_s7),
+      .xsum_b_im (farrow_g_im_s7),
+      .xsum_re   (farrow_ug_re),
+      .xsum_im   (farrow_ug_im)
+  );
+
+  vl_cap_xsum u_dy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .xsum_clear(farrow_clear),
+      .xsum_en_s7(farrow_sum_s9),
+      .xsum_a_re (farrow_du_re_s7),
+      .xsum_a_im (farrow_du_im_s7),
+      .xsum_b_re (farrow_y_re_s7),
+      .xsum_b_im (farrow_y_im_s7),
+      .xsum_re   (farrow_dy_re),
+      .xsum_im   (farrow_dy_im)
+  );
+
+  // |du|^2 and |g|^2, operands in stage 4
+  reg signed [FARROW_GPROD_W-1:0] farrow_dd_re_s5;
+  reg signed [FARROW_GPROD_W-1:0] farrow_dd_im_s5;
+  reg signed [FARROW_GPROD_W-1:0] farrow_gg_re_s5;
+  reg signed [FARROW_GPROD_W-1:0] farrow_gg_im_s5;
+  reg        [ FARROW_GSUM_W-1:0] farrow_dd_s6;
+  reg        [ FARROW_GSUM_W-1:0] farrow_gg_s6;
 
   always @(posedge clk) begin
-    farrow_dd_re_s6 <= farrow_du_re_s5 * farrow_du_re_s5;
-    farrow_dd_im_s6 <= farrow_du_im_s5 * farrow_du_im_s5;
-    farrow_gg_re_s6 <= farrow_g_re * farrow_g_re;
-    farrow_gg_im_s6 <= farrow_g_im * farrow_g_im;
-    farrow_dd_s7    <= {1'b0, farrow_dd_re_s6} + {1'b0, farrow_dd_im_s6};
-    farrow_gg_s7    <= {1'b0, farrow_gg_re_s6} + {1'b0, farrow_gg_im_s6};
+    farrow_dd_re_s5 <= farrow_du_re_s4 * farrow_du_re_s4;
+    farrow_dd_im_s5 <= farrow_du_im_s4 * farrow_du_im_s4;
+    farrow_gg_re_s5 <= farrow_g_re_s4 * farrow_g_re_s4;
+    farrow_gg_im_s5 <= farrow_g_im_s4 * farrow_g_im_s4;
+    farrow_dd_s6    <= {1'b0, farrow_dd_re_s5} + {1'b0, farrow_dd_im_s5};
+    farrow_gg_s6    <= {1'b0, farrow_gg_re_s5} + {1'b0, farrow_gg_im_s5};
   end
 
   vl_cap_acc #(
@@ -539,8 +597,8 @@ module vl_cap_farrow #(
       .clk      (clk),
       .rst_n    (rst_n),
       .acc_clear(farrow_clear),
-      .acc_en   (farrow_sum_s7),
-      .acc_in   ({1'b0, farrow_dd_s7}),
+      .acc_en   (farrow_sum_s6),
+      .acc_in   ({1'b0, farrow_dd_s6}),
       .acc_sum  (farrow_dd)
   );
 
@@ -552,8 +610,8 @@ module vl_cap_farrow #(
       .clk      (clk),
       .rst_n    (rst_n),
       .acc_clear(farrow_clear),
-      .acc_en   (farrow_sum_s7),
-      .acc_in   ({1'b0, farrow_gg_s7}),
+      .acc_en   (farrow_sum_s6),
+      .acc_in   ({1'b0, farrow_gg_s6}),
       .acc_sum  (farrow_gg)
   );
 
