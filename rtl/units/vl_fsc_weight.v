@@ -107,17 +107,33 @@ module vl_fsc_weight #(
   reg  [    WGT_QUOT_W-2:0] wgt_quot;
   reg  [    WGT_STEP_W-1:0] wgt_step_cnt;
 
-  wire [VL_FSC_VALUE_W-1:0] wgt_num;
+  reg  [VL_FSC_VALUE_W-1:0] wgt_num;
+  wire [     WGT_CAR_W-1:0] wgt_num_car;
+  wire                      wgt_num_seed;
   wire [   WGT_TRIAL_W-1:0] wgt_trial;
   wire [     WGT_TRIAL_W:0] wgt_diff;
   wire                      wgt_fits;
   wire [   VL_WEIGHT_W-1:0] wgt_quotient;
   wire                      wgt_last_step;
 
+  // The dividend is selected a cycle ahead, for the carrier that divides
+  // next, so that the carrier select stays out of the subtract stage.
+  assign wgt_num_car  = ((wgt_state == WGT_SEED) || (wgt_state == WGT_NORM)) ? wgt_car + 1'b1 :
+                                                                               {WGT_CAR_W{1'b0}};
+  assign wgt_num_seed = (wgt_state == WGT_BSUM) || (wgt_state == WGT_SEED);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wgt_num <= {VL_FSC_VALUE_W{1'b0}};
+    end else if (wgt_num_seed) begin
+      wgt_num <= {{VL_FSC_VALUE_W - VL_BUDGET_W{1'b0}}, wgt_budget_car[wgt_num_car]};
+    end else begin
+      wgt_num <= wgt_value_car[wgt_num_car];
+    end
+  end
+
   // The first step compares the dividend itself, because the quotient reaches
   // 2^14 when one carrier holds the whole sum.
-  assign wgt_num = (wgt_state == WGT_SEED) ? {{VL_FSC_VALUE_W - VL_BUDGET_W{1'b0}}, wgt_budget_car[wgt_car]}
-                                           : wgt_value_car[wgt_car];
   assign wgt_trial = (wgt_step_cnt == {WGT_STEP_W{1'b0}}) ? {{WGT_TRIAL_W - VL_FSC_VALUE_W{1'b0}}, wgt_num}
                                                           : {wgt_rem, 1'b0};
   assign wgt_diff = {1'b0, wgt_trial} - {2'b00, wgt_den};
