@@ -288,9 +288,29 @@ module vl_cap_farrow #(
     end
   endgenerate
 
-  assign farrow_y_wr_en   = farrow_yv_s5;
-  assign farrow_y_wr_addr = farrow_y_addr;
-  assign farrow_y_wr_data = {farrow_y_im_s5, farrow_y_re_s5};
+  // The y memory spans many macros, so its write data has a register of its
+  // own that loads valid samples only. Synthesis would merge a plain copy of
+  // y_s5 and leave the macro pins on the gain products' operand.
+  reg                   farrow_wr_en_s6;
+  reg [  FARROW_AW-1:0] farrow_wr_addr_s6;
+  reg [FARROW_IQ_W-1:0] farrow_wr_data_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      farrow_wr_en_s6 <= 1'b0;
+    end else begin
+      farrow_wr_en_s6 <= farrow_yv_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    farrow_wr_addr_s6 <= farrow_y_addr;
+    if (farrow_yv_s5) farrow_wr_data_s6 <= {farrow_y_im_s5, farrow_y_re_s5};
+  end
+
+  assign farrow_y_wr_en   = farrow_wr_en_s6;
+  assign farrow_y_wr_addr = farrow_wr_addr_s6;
+  assign farrow_y_wr_data = farrow_wr_data_s6;
 
   // ===========================================================================
   // Fit regressors du and g, aligned with u in stage 4
