@@ -31,6 +31,7 @@ rtl/units/vl_cap_div.v
 rtl/units/vl_cap_err.v
 rtl/units/vl_cap_farrow.v
 rtl/units/vl_cap_xsum.v
+rtl/units/vl_cap_rec.v
 rtl/units/vl_cap.v
 rtl/units/vl_nwt_solve_dp.v
 rtl/units/vl_nwt_solve_seq.v

@@ -43,8 +43,8 @@ module vl_cap #(
     input  wire        reg_cap_rd_en,
     input  wire [ 1:0] reg_cap_rd_mem,
     input  wire [15:0] reg_cap_rd_index,
-    output reg         cap_rd_valid,
-    output reg  [31:0] cap_rd_data
+    output wire        cap_rd_valid,
+    output wire [31:0] cap_rd_data
 );
 
   `include "vl_defs.vh"
@@ -53,52 +53,21 @@ module vl_cap #(
   // Sizes, fields and codes
   // ===========================================================================
   localparam integer CAP_AW = VL_CAP_AW;
-  localparam integer CAP_U_WORDS = CAP_DEPTH + VL_CAP_HIST;
-  localparam integer CAP_F_WORDS = CAP_DEPTH + VL_CAP_RAW_XTRA;
-  localparam integer CAP_U_AW = $clog2(CAP_U_WORDS);
-  localparam integer CAP_F_AW = $clog2(CAP_F_WORDS);
-  localparam integer CAP_U_LAST_INT = CAP_U_WORDS - 1;
-  localparam integer CAP_F_LAST_INT = CAP_F_WORDS - 1;
   localparam integer CAP_IQ_W = 2 * VL_SAMPLE_W;
   localparam integer CAP_RAW_W = 2 * VL_ADC_W;
   localparam integer CAP_SUM_W = 48;
   localparam integer CAP_CORR_W = 32;
   localparam integer CAP_TAPS_W = 4 * VL_PULSE_W;
-  localparam integer CAP_INDEX_W = 16;
-
-  localparam [CAP_AW-1:0] CAP_U_LAST = CAP_U_LAST_INT[CAP_AW-1:0];
-  localparam [CAP_AW-1:0] CAP_F_LAST = CAP_F_LAST_INT[CAP_AW-1:0];
-  localparam [CAP_INDEX_W-1:0] CAP_U_LIMIT = CAP_U_WORDS[CAP_INDEX_W-1:0];
-  localparam [CAP_INDEX_W-1:0] CAP_F_LIMIT = CAP_F_WORDS[CAP_INDEX_W-1:0];
-
-  // f[0] is the ADC sample 81 + PLANT_DELAY - 40 cycles after u[0]
-  localparam integer CAP_DELAY_FIELD_W = 10;
-  localparam integer CAP_WAIT_W = CAP_DELAY_FIELD_W + 1;
-  localparam integer CAP_F_OFFSET_INT = VL_ACT_TO_DAC - VL_CAP_RAW_PRE;
-  localparam [CAP_WAIT_W-1:0] CAP_F_OFFSET = CAP_F_OFFSET_INT[CAP_WAIT_W-1:0];
 
   // CAP_CFG and CAP_QUAL fields
-  localparam integer CAP_CLIP_LSB = 16;
-  localparam integer CAP_LIMIT_W = 16;
   localparam integer CAP_CORR_MIN_W = 16;
   localparam integer CAP_GAIN_W = 8;
   localparam integer CAP_GAIN_MIN_LSB = 16;
   localparam integer CAP_GAIN_MAX_LSB = 24;
 
-  localparam [VL_ADC_W-1:0] CAP_ADC_MAX = {1'b0, {(VL_ADC_W - 1) {1'b1}}};
-  localparam [VL_ADC_W-1:0] CAP_ADC_MIN = {1'b1, {(VL_ADC_W - 1) {1'b0}}};
-
   localparam [VL_REASON_W-1:0] CAP_OK = 4'd0;
-  localparam [VL_REASON_W-1:0] CAP_REJ_CLIP = 4'd1;
-  localparam [VL_REASON_W-1:0] CAP_REJ_GAP = 4'd2;
-  localparam [VL_REASON_W-1:0] CAP_REJ_UFLOW = 4'd3;
-  localparam [VL_REASON_W-1:0] CAP_REJ_BYPASS = 4'd4;
   localparam [VL_REASON_W-1:0] CAP_REJ_CORR = 4'd5;
   localparam [VL_REASON_W-1:0] CAP_REJ_GAIN = 4'd6;
-
-  localparam [1:0] CAP_MEM_U = 2'd0;
-  localparam [1:0] CAP_MEM_F = 2'd1;
-  localparam [1:0] CAP_MEM_Y = 2'd2;
 
   // Delay d in Q8.8, lag 32 is d = 0
   localparam integer CAP_D_W = 16;
@@ -130,32 +99,6 @@ module vl_cap #(
   localparam [2:0] CAP_PROG_STEP = 3'd4;
 
   // ===========================================================================
-  // Input register
-  // ===========================================================================
-  reg                 cap_u_valid_s1;
-  reg                 cap_bypass_s1;
-  reg                 cap_adc_valid_s1;
-  reg [ CAP_IQ_W-1:0] cap_u_s1;
-  reg [CAP_RAW_W-1:0] cap_adc_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cap_u_valid_s1   <= 1'b0;
-      cap_bypass_s1    <= 1'b0;
-      cap_adc_valid_s1 <= 1'b0;
-    end else begin
-      cap_u_valid_s1   <= act_u_valid;
-      cap_bypass_s1    <= reg_dpd_bypass;
-      cap_adc_valid_s1 <= adc_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    cap_u_s1   <= {act_u_q, act_u_i};
-    cap_adc_s1 <= {adc_q, adc_i};
-  end
-
-  // ===========================================================================
   // Sequence
   // ===========================================================================
   localparam integer CAP_STATE_W = 4;
@@ -174,91 +117,60 @@ module vl_cap #(
   localparam [CAP_STATE_W-1:0] CAP_POWER = 4'd12;
   localparam [CAP_STATE_W-1:0] CAP_FINISH = 4'd13;
 
-  reg         [                   CAP_STATE_W-1:0] cap_state;
-  reg         [                    CAP_PASS_W-1:0] cap_pass;
-  reg         [                   VL_REASON_W-1:0] cap_end_reason;
+  reg         [   CAP_STATE_W-1:0] cap_state;
+  reg         [    CAP_PASS_W-1:0] cap_pass;
+  wire        [   VL_REASON_W-1:0] cap_end_reason;
 
   // settings, sampled at the start
-  reg         [                   CAP_LIMIT_W-1:0] cap_clip_limit;
-  reg         [                CAP_CORR_MIN_W-1:0] cap_corr_min;
-  reg         [                    CAP_GAIN_W-1:0] cap_gain_min;
-  reg         [                    CAP_GAIN_W-1:0] cap_gain_max;
-
-  // recording
-  reg         [                        CAP_AW-1:0] cap_u_cnt;
-  reg                                              cap_u_active;
-  reg         [                    CAP_WAIT_W-1:0] cap_f_wait;
-  reg         [                        CAP_AW-1:0] cap_f_cnt;
-  reg         [                        CAP_AW-1:0] cap_clip_cnt;
-  reg                                              cap_seen_gap;
-  reg                                              cap_seen_uflow;
-  reg                                              cap_seen_bypass;
+  reg         [CAP_CORR_MIN_W-1:0] cap_corr_min;
+  reg         [    CAP_GAIN_W-1:0] cap_gain_min;
+  reg         [    CAP_GAIN_W-1:0] cap_gain_max;
 
   // unit starts, one cycle each
-  reg                                              cap_corr_go;
-  reg                                              cap_div_go;
-  reg                                              cap_calc_go;
-  reg         [                               2:0] cap_calc_prog;
-  reg                                              cap_farrow_go;
-  reg                                              cap_err_go;
+  reg                              cap_corr_go;
+  reg                              cap_div_go;
+  reg                              cap_calc_go;
+  reg         [               2:0] cap_calc_prog;
+  reg                              cap_farrow_go;
+  reg                              cap_err_go;
 
   // alignment
-  reg signed  [                       CAP_MAG_W:0] cap_mag_diff;
-  reg         [                       CAP_MAG_W:0] cap_mag_pair;
-  reg signed  [                       CAP_D_W-1:0] cap_d;
+  reg signed  [       CAP_MAG_W:0] cap_mag_diff;
+  reg         [       CAP_MAG_W:0] cap_mag_pair;
+  reg signed  [       CAP_D_W-1:0] cap_d;
 
-  wire                                             cap_u_write;
-  wire                                             cap_f_write;
-  wire                                             cap_adc_clipped;
+  // read only by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  wire                             cap_u_write;
+  wire                             cap_f_write;
+  // verilator lint_on UNUSEDSIGNAL
+  wire                             cap_rec_last;
+  wire                             cap_rec_start;
+  wire                             cap_in_idle;
+  wire                             cap_in_record;
+  wire                             cap_in_corr;
+  wire                             cap_in_farrow;
+  wire                             cap_in_error;
 
-  wire                                             corr_done;
-  wire        [                     CAP_LAG_W-1:0] corr_lag;
-  wire                                             corr_edge;
-  wire                                             div_done;
-  wire signed [                    CAP_QUOT_W-1:0] div_quot;
-  wire                                             calc_done;
-  wire                                             calc_corr_weak;
-  wire                                             calc_gain_low;
-  wire                                             calc_gain_high;
-  wire        [                    CAP_STEP_W-1:0] calc_step;
-  wire                                             cap_step_small;
-  wire signed [                    CAP_STEP_W-1:0] cap_step;
-  wire                                             farrow_done;
-  wire                                             err_done;
-
-  // CAP_CFG bits between PLANT_DELAY and CLIP_LIMIT are not used
-  wire        [CAP_CLIP_LSB-CAP_DELAY_FIELD_W-1:0] cap_cfg_spare_unused;
-
-  assign cap_cfg_spare_unused = reg_cap_cfg[CAP_CLIP_LSB-1:CAP_DELAY_FIELD_W];
-
-  assign cap_u_write = (cap_state == CAP_RECORD) && cap_u_active;
-  assign cap_f_write = (cap_state == CAP_RECORD) && (cap_f_wait == {CAP_WAIT_W{1'b0}});
-  assign cap_adc_clipped = (cap_adc_s1[VL_ADC_W-1:0] == CAP_ADC_MAX) ||
-      (cap_adc_s1[VL_ADC_W-1:0] == CAP_ADC_MIN) ||
-      (cap_adc_s1[CAP_RAW_W-1:VL_ADC_W] == CAP_ADC_MAX) ||
-      (cap_adc_s1[CAP_RAW_W-1:VL_ADC_W] == CAP_ADC_MIN);
-
-  // ---------------------------------------------------------------------------
-  // Capture end, lowest reason first
-  // ---------------------------------------------------------------------------
-  always @(*) begin
-    if ({{(CAP_LIMIT_W - CAP_AW) {1'b0}}, cap_clip_cnt} > cap_clip_limit) begin
-      cap_end_reason = CAP_REJ_CLIP;
-    end else if (cap_seen_gap) begin
-      cap_end_reason = CAP_REJ_GAP;
-    end else if (cap_seen_uflow) begin
-      cap_end_reason = CAP_REJ_UFLOW;
-    end else if (cap_seen_bypass) begin
-      cap_end_reason = CAP_REJ_BYPASS;
-    end else begin
-      cap_end_reason = CAP_OK;
-    end
-  end
+  wire                             corr_done;
+  wire        [     CAP_LAG_W-1:0] corr_lag;
+  wire                             corr_edge;
+  wire                             div_done;
+  wire signed [    CAP_QUOT_W-1:0] div_quot;
+  wire                             calc_done;
+  wire                             calc_corr_weak;
+  wire                             calc_gain_low;
+  wire                             calc_gain_high;
+  wire        [    CAP_STEP_W-1:0] calc_step;
+  wire                             cap_step_small;
+  wire signed [    CAP_STEP_W-1:0] cap_step;
+  wire                             farrow_done;
+  wire                             err_done;
 
   // ---------------------------------------------------------------------------
   // Pass sequence
   // ---------------------------------------------------------------------------
-  reg [VL_REASON_W-1:0] cap_final_reason;
+  reg         [   VL_REASON_W-1:0] cap_final_reason;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,7 +200,7 @@ module vl_cap #(
           end
         end
         CAP_RECORD: begin
-          if (cap_f_write && (cap_f_cnt == CAP_F_LAST)) cap_state <= CAP_CHECK;
+          if (cap_rec_last) cap_state <= CAP_CHECK;
         end
         CAP_CHECK: begin
           if (cap_end_reason != CAP_OK) begin
@@ -394,49 +306,17 @@ module vl_cap #(
   end
 
   // ===========================================================================
-  // Recording
+  // Settings, sampled at the start
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cap_clip_limit  <= {CAP_LIMIT_W{1'b0}};
-      cap_corr_min    <= {CAP_CORR_MIN_W{1'b0}};
-      cap_gain_min    <= {CAP_GAIN_W{1'b0}};
-      cap_gain_max    <= {CAP_GAIN_W{1'b0}};
-      cap_u_cnt       <= {CAP_AW{1'b0}};
-      cap_u_active    <= 1'b0;
-      cap_f_wait      <= {CAP_WAIT_W{1'b0}};
-      cap_f_cnt       <= {CAP_AW{1'b0}};
-      cap_clip_cnt    <= {CAP_AW{1'b0}};
-      cap_seen_gap    <= 1'b0;
-      cap_seen_uflow  <= 1'b0;
-      cap_seen_bypass <= 1'b0;
-    end else if ((cap_state == CAP_IDLE) && seq_cap_start) begin
-      cap_clip_limit  <= reg_cap_cfg[CAP_CLIP_LSB+:CAP_LIMIT_W];
-      cap_corr_min    <= reg_cap_qual[CAP_CORR_MIN_W-1:0];
-      cap_gain_min    <= reg_cap_qual[CAP_GAIN_MIN_LSB+:CAP_GAIN_W];
-      cap_gain_max    <= reg_cap_qual[CAP_GAIN_MAX_LSB+:CAP_GAIN_W];
-      cap_u_cnt       <= {CAP_AW{1'b0}};
-      cap_u_active    <= 1'b1;
-      cap_f_wait      <= CAP_F_OFFSET + {1'b0, reg_cap_cfg[CAP_DELAY_FIELD_W-1:0]};
-      cap_f_cnt       <= {CAP_AW{1'b0}};
-      cap_clip_cnt    <= {CAP_AW{1'b0}};
-      cap_seen_gap    <= 1'b0;
-      cap_seen_uflow  <= 1'b0;
-      cap_seen_bypass <= 1'b0;
-    end else if (cap_state == CAP_RECORD) begin
-      if (cap_u_write) begin
-        cap_u_cnt <= cap_u_cnt + 1'b1;
-        if (cap_u_cnt == CAP_U_LAST) cap_u_active <= 1'b0;
-        if (!cap_u_valid_s1) cap_seen_uflow <= 1'b1;
-        if (cap_bypass_s1) cap_seen_bypass <= 1'b1;
-      end
-      if (!cap_f_write) begin
-        cap_f_wait <= cap_f_wait - 1'b1;
-      end else begin
-        cap_f_cnt <= cap_f_cnt + 1'b1;
-        if (!cap_adc_valid_s1) cap_seen_gap <= 1'b1;
-        if (cap_adc_valid_s1 && cap_adc_clipped) cap_clip_cnt <= cap_clip_cnt + 1'b1;
-      end
+      cap_corr_min <= {CAP_CORR_MIN_W{1'b0}};
+      cap_gain_min <= {CAP_GAIN_W{1'b0}};
+      cap_gain_max <= {CAP_GAIN_W{1'b0}};
+    end else if (cap_rec_start) begin
+      cap_corr_min <= reg_cap_qual[CAP_CORR_MIN_W-1:0];
+      cap_gain_min <= reg_cap_qual[CAP_GAIN_MIN_LSB+:CAP_GAIN_W];
+      cap_gain_max <= reg_cap_qual[CAP_GAIN_MAX_LSB+:CAP_GAIN_W];
     end
   end
 
@@ -699,196 +579,68 @@ module vl_cap #(
   );
 
   // ===========================================================================
-  // Memory ports
+  // Recording and memories
   // ===========================================================================
-  // Capture writes, then one pass at a time. The engine and the register
-  // window reach the memories only while the unit is idle, the engine first.
-  // A window read that loses answers zero, because the register block
-  // refuses CAP_DATA reads while the engine is busy.
-  reg               cap_u_en;
-  reg  [CAP_AW-1:0] cap_u_addr;
-  reg               cap_f_en;
-  reg  [CAP_AW-1:0] cap_f_addr;
-  reg               cap_y_en;
-  reg               cap_y_we;
-  reg  [CAP_AW-1:0] cap_y_addr;
+  assign cap_rec_start = (cap_state == CAP_IDLE) && seq_cap_start;
+  assign cap_in_idle   = (cap_state == CAP_IDLE);
+  assign cap_in_record = (cap_state == CAP_RECORD);
+  assign cap_in_corr   = (cap_state == CAP_CORR);
+  assign cap_in_farrow = (cap_state == CAP_FARROW);
+  assign cap_in_error  = (cap_state == CAP_ERROR);
 
-  wire              cap_eng_rd;
-  wire              cap_win_rd;
-  wire              cap_win_u;
-  wire              cap_win_f;
-  wire              cap_win_y;
-  wire [CAP_AW-1:0] cap_win_addr;
-
-  assign cap_eng_rd = nwt_cap_rd_en && !cap_busy;
-  assign cap_win_rd = reg_cap_rd_en && !cap_busy && !nwt_cap_rd_en;
-  assign cap_win_u = cap_win_rd && (reg_cap_rd_mem == CAP_MEM_U) &&
-      (reg_cap_rd_index < CAP_U_LIMIT);
-  assign cap_win_f = cap_win_rd && (reg_cap_rd_mem == CAP_MEM_F) &&
-      (reg_cap_rd_index < CAP_F_LIMIT);
-  assign cap_win_y = cap_win_rd && (reg_cap_rd_mem == CAP_MEM_Y) &&
-      (reg_cap_rd_index < CAP_U_LIMIT);
-  assign cap_win_addr = reg_cap_rd_index[CAP_AW-1:0];
-
-  always @(*) begin
-    cap_u_en   = 1'b0;
-    cap_u_addr = cap_u_cnt;
-    case (cap_state)
-      CAP_IDLE: begin
-        cap_u_en   = cap_eng_rd || cap_win_u;
-        cap_u_addr = cap_eng_rd ? nwt_cap_rd_addr : cap_win_addr;
-      end
-      CAP_RECORD: begin
-        cap_u_en = cap_u_write;
-      end
-      CAP_CORR: begin
-        cap_u_en   = corr_u_rd_en;
-        cap_u_addr = corr_u_rd_addr;
-      end
-      CAP_FARROW: begin
-        cap_u_en   = farrow_u_rd_en;
-        cap_u_addr = farrow_u_rd_addr;
-      end
-      CAP_ERROR: begin
-        cap_u_en   = err_u_rd_en;
-        cap_u_addr = err_u_rd_addr;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  always @(*) begin
-    cap_f_en   = 1'b0;
-    cap_f_addr = cap_f_cnt;
-    case (cap_state)
-      CAP_IDLE: begin
-        cap_f_en   = cap_win_f;
-        cap_f_addr = cap_win_addr;
-      end
-      CAP_RECORD: begin
-        cap_f_en = cap_f_write;
-      end
-      CAP_CORR: begin
-        cap_f_en   = corr_f_rd_en;
-        cap_f_addr = corr_f_rd_addr;
-      end
-      CAP_FARROW: begin
-        cap_f_en   = farrow_f_rd_en;
-        cap_f_addr = farrow_f_rd_addr;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  always @(*) begin
-    cap_y_en   = 1'b0;
-    cap_y_we   = 1'b0;
-    cap_y_addr = farrow_y_wr_addr;
-    case (cap_state)
-      CAP_IDLE: begin
-        cap_y_en   = cap_eng_rd || cap_win_y;
-        cap_y_addr = cap_eng_rd ? nwt_cap_rd_addr : cap_win_addr;
-      end
-      CAP_FARROW: begin
-        cap_y_en = farrow_y_wr_en;
-        cap_y_we = farrow_y_wr_en;
-      end
-      CAP_ERROR: begin
-        cap_y_en   = err_y_rd_en;
-        cap_y_addr = err_y_rd_addr;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  vl_ram_sp #(
-      .DEPTH (CAP_U_WORDS),
-      .WIDTH (CAP_IQ_W),
-      .ADDR_W(CAP_U_AW)
-  ) u_u_ram (
-      .clk  (clk),
-      .en   (cap_u_en),
-      .we   (cap_u_write),
-      .addr (cap_u_addr[CAP_U_AW-1:0]),
-      .wdata(cap_u_s1),
-      .rdata(cap_u_rdata)
+  vl_cap_rec #(
+      .CAP_DEPTH(CAP_DEPTH)
+  ) u_rec (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .act_u_valid     (act_u_valid),
+      .act_u_i         (act_u_i),
+      .act_u_q         (act_u_q),
+      .reg_dpd_bypass  (reg_dpd_bypass),
+      .adc_valid       (adc_valid),
+      .adc_i           (adc_i),
+      .adc_q           (adc_q),
+      .reg_cap_cfg     (reg_cap_cfg),
+      .rec_start       (cap_rec_start),
+      .rec_idle        (cap_in_idle),
+      .rec_record      (cap_in_record),
+      .rec_corr        (cap_in_corr),
+      .rec_farrow      (cap_in_farrow),
+      .rec_error       (cap_in_error),
+      .rec_busy        (cap_busy),
+      .rec_u_write     (cap_u_write),
+      .rec_f_write     (cap_f_write),
+      .rec_last        (cap_rec_last),
+      .rec_reason      (cap_end_reason),
+      .corr_u_rd_en    (corr_u_rd_en),
+      .corr_u_rd_addr  (corr_u_rd_addr),
+      .corr_f_rd_en    (corr_f_rd_en),
+      .corr_f_rd_addr  (corr_f_rd_addr),
+      .farrow_u_rd_en  (farrow_u_rd_en),
+      .farrow_u_rd_addr(farrow_u_rd_addr),
+      .farrow_f_rd_en  (farrow_f_rd_en),
+      .farrow_f_rd_addr(farrow_f_rd_addr),
+      .farrow_y_wr_en  (farrow_y_wr_en),
+      .farrow_y_wr_addr(farrow_y_wr_addr),
+      .farrow_y_wr_data(farrow_y_wr_data),
+      .err_u_rd_en     (err_u_rd_en),
+      .err_u_rd_addr   (err_u_rd_addr),
+      .err_y_rd_en     (err_y_rd_en),
+      .err_y_rd_addr   (err_y_rd_addr),
+      .rec_u_data      (cap_u_rdata),
+      .rec_f_data      (cap_f_rdata),
+      .rec_y_data      (cap_y_rdata),
+      .nwt_cap_rd_en   (nwt_cap_rd_en),
+      .nwt_cap_rd_addr (nwt_cap_rd_addr),
+      .reg_cap_rd_en   (reg_cap_rd_en),
+      .reg_cap_rd_mem  (reg_cap_rd_mem),
+      .reg_cap_rd_index(reg_cap_rd_index),
+      .cap_rd_valid    (cap_rd_valid),
+      .cap_rd_data     (cap_rd_data)
   );
 
-  vl_ram_sp #(
-      .DEPTH (CAP_F_WORDS),
-      .WIDTH (CAP_RAW_W),
-      .ADDR_W(CAP_F_AW)
-  ) u_f_ram (
-      .clk  (clk),
-      .en   (cap_f_en),
-      .we   (cap_f_write),
-      .addr (cap_f_addr[CAP_F_AW-1:0]),
-      .wdata(cap_adc_s1),
-      .rdata(cap_f_rdata)
-  );
-
-  vl_ram_sp #(
-      .DEPTH (CAP_U_WORDS),
-      .WIDTH (CAP_IQ_W),
-      .ADDR_W(CAP_U_AW)
-  ) u_y_ram (
-      .clk  (clk),
-      .en   (cap_y_en),
-      .we   (cap_y_we),
-      .addr (cap_y_addr[CAP_U_AW-1:0]),
-      .wdata(farrow_y_wr_data),
-      .rdata(cap_y_rdata)
-  );
-
-  // Address bits above a memory's depth stay unconnected below 8,192 samples
-  wire [3*CAP_AW-1:0] cap_addr_unused;
-
-  assign cap_addr_unused = {cap_u_addr, cap_f_addr, cap_y_addr};
-
-  assign cap_u_rd_data   = cap_u_rdata;
-  assign cap_y_rd_data   = cap_y_rdata;
-
-  // ===========================================================================
-  // Register window answer, two cycles after the request
-  // ===========================================================================
-  reg cap_win_pend_s1;
-  reg cap_win_u_s1;
-  reg cap_win_f_s1;
-  reg cap_win_y_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cap_win_pend_s1 <= 1'b0;
-      cap_win_u_s1    <= 1'b0;
-      cap_win_f_s1    <= 1'b0;
-      cap_win_y_s1    <= 1'b0;
-      cap_rd_valid    <= 1'b0;
-      cap_rd_data     <= {CAP_IQ_W{1'b0}};
-    end else begin
-      cap_win_pend_s1 <= reg_cap_rd_en;
-      cap_win_u_s1    <= cap_win_u;
-      cap_win_f_s1    <= cap_win_f;
-      cap_win_y_s1    <= cap_win_y;
-      cap_rd_valid    <= cap_win_pend_s1;
-      if (cap_win_u_s1) begin
-        cap_rd_data <= cap_u_rdata;
-      end else if (cap_win_f_s1) begin
-        cap_rd_data <= {
-          {(VL_SAMPLE_W - VL_ADC_W) {cap_f_rdata[CAP_RAW_W-1]}},
-          cap_f_rdata[CAP_RAW_W-1:VL_ADC_W],
-          {(VL_SAMPLE_W - VL_ADC_W) {cap_f_rdata[VL_ADC_W-1]}},
-          cap_f_rdata[VL_ADC_W-1:0]
-        };
-      end else if (cap_win_y_s1) begin
-        cap_rd_data <= cap_y_rdata;
-      end else begin
-        cap_rd_data <= {CAP_IQ_W{1'b0}};
-      end
-    end
-  end
+  assign cap_u_rd_data = cap_u_rdata;
+  assign cap_y_rd_data = cap_y_rdata;
 
   // ===========================================================================
   // Results

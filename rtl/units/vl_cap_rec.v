@@ -1,0 +1,402 @@
+// ============================================================================
+// vl_cap_rec.v : capture recording, memories and window reads
+// ============================================================================
+module vl_cap_rec #(
+    parameter integer CAP_DEPTH = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // actuator input slot
+    input wire        act_u_valid,
+    input wire [15:0] act_u_i,
+    input wire [15:0] act_u_q,
+    input wire        reg_dpd_bypass,
+
+    // observation ADC
+    input wire        adc_valid,
+    input wire [13:0] adc_i,
+    input wire [13:0] adc_q,
+
+    // configuration
+    input wire [31:0] reg_cap_cfg,
+
+    // phase of the capture unit, one at a time
+    input wire rec_start,
+    input wire rec_idle,
+    input wire rec_record,
+    input wire rec_corr,
+    input wire rec_farrow,
+    input wire rec_error,
+    input wire rec_busy,
+
+    // recording
+    output wire       rec_u_write,
+    output wire       rec_f_write,
+    output wire       rec_last,
+    output reg  [3:0] rec_reason,
+
+    // pass ports, read data one cycle later
+    input  wire        corr_u_rd_en,
+    input  wire [13:0] corr_u_rd_addr,
+    input  wire        corr_f_rd_en,
+    input  wire [13:0] corr_f_rd_addr,
+    input  wire        farrow_u_rd_en,
+    input  wire [13:0] farrow_u_rd_addr,
+    input  wire        farrow_f_rd_en,
+    input  wire [13:0] farrow_f_rd_addr,
+    input  wire        farrow_y_wr_en,
+    input  wire [13:0] farrow_y_wr_addr,
+    input  wire [31:0] farrow_y_wr_data,
+    input  wire        err_u_rd_en,
+    input  wire [13:0] err_u_rd_addr,
+    input  wire        err_y_rd_en,
+    input  wire [13:0] err_y_rd_addr,
+    output wire [31:0] rec_u_data,
+    output wire [27:0] rec_f_data,
+    output wire [31:0] rec_y_data,
+
+    // engine read port
+    input wire        nwt_cap_rd_en,
+    input wire [13:0] nwt_cap_rd_addr,
+
+    // register window read
+    input  wire        reg_cap_rd_en,
+    input  wire [ 1:0] reg_cap_rd_mem,
+    input  wire [15:0] reg_cap_rd_index,
+    output reg         cap_rd_valid,
+    output reg  [31:0] cap_rd_data
+);
+
+  `include "vl_defs.vh"
+
+  // ===========================================================================
+  // Sizes, fields and codes
+  // ===========================================================================
+  localparam integer CAP_AW = VL_CAP_AW;
+  localparam integer CAP_U_WORDS = CAP_DEPTH + VL_CAP_HIST;
+  localparam integer CAP_F_WORDS = CAP_DEPTH + VL_CAP_RAW_XTRA;
+  localparam integer CAP_U_AW = $clog2(CAP_U_WORDS);
+  localparam integer CAP_F_AW = $clog2(CAP_F_WORDS);
+  localparam integer CAP_U_LAST_INT = CAP_U_WORDS - 1;
+  localparam integer CAP_F_LAST_INT = CAP_F_WORDS - 1;
+  localparam integer CAP_IQ_W = 2 * VL_SAMPLE_W;
+  localparam integer CAP_RAW_W = 2 * VL_ADC_W;
+  localparam integer CAP_INDEX_W = 16;
+
+  localparam [CAP_AW-1:0] CAP_U_LAST = CAP_U_LAST_INT[CAP_AW-1:0];
+  localparam [CAP_AW-1:0] CAP_F_LAST = CAP_F_LAST_INT[CAP_AW-1:0];
+  localparam [CAP_INDEX_W-1:0] CAP_U_LIMIT = CAP_U_WORDS[CAP_INDEX_W-1:0];
+  localparam [CAP_INDEX_W-1:0] CAP_F_LIMIT = CAP_F_WORDS[CAP_INDEX_W-1:0];
+
+  // f[0] is the ADC sample 81 + PLANT_DELAY - 40 cycles after u[0]
+  localparam integer CAP_DELAY_FIELD_W = 10;
+  localparam integer CAP_WAIT_W = CAP_DELAY_FIELD_W + 1;
+  localparam integer CAP_F_OFFSET_INT = VL_ACT_TO_DAC - VL_CAP_RAW_PRE;
+  localparam [CAP_WAIT_W-1:0] CAP_F_OFFSET = CAP_F_OFFSET_INT[CAP_WAIT_W-1:0];
+
+  localparam integer CAP_CLIP_LSB = 16;
+  localparam integer CAP_LIMIT_W = 16;
+
+  localparam [VL_ADC_W-1:0] CAP_ADC_MAX = {1'b0, {(VL_ADC_W - 1) {1'b1}}};
+  localparam [VL_ADC_W-1:0] CAP_ADC_MIN = {1'b1, {(VL_ADC_W - 1) {1'b0}}};
+
+  localparam [VL_REASON_W-1:0] CAP_OK = 4'd0;
+  localparam [VL_REASON_W-1:0] CAP_REJ_CLIP = 4'd1;
+  localparam [VL_REASON_W-1:0] CAP_REJ_GAP = 4'd2;
+  localparam [VL_REASON_W-1:0] CAP_REJ_UFLOW = 4'd3;
+  localparam [VL_REASON_W-1:0] CAP_REJ_BYPASS = 4'd4;
+
+  localparam [1:0] CAP_MEM_U = 2'd0;
+  localparam [1:0] CAP_MEM_F = 2'd1;
+  localparam [1:0] CAP_MEM_Y = 2'd2;
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+  reg                 cap_u_valid_s1;
+  reg                 cap_bypass_s1;
+  reg                 cap_adc_valid_s1;
+  reg [ CAP_IQ_W-1:0] cap_u_s1;
+  reg [CAP_RAW_W-1:0] cap_adc_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_u_valid_s1   <= 1'b0;
+      cap_bypass_s1    <= 1'b0;
+      cap_adc_valid_s1 <= 1'b0;
+    end else begin
+      cap_u_valid_s1   <= act_u_valid;
+      cap_bypass_s1    <= reg_dpd_bypass;
+      cap_adc_valid_s1 <= adc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cap_u_s1   <= {act_u_q, act_u_i};
+    cap_adc_s1 <= {adc_q, adc_i};
+  end
+
+  // ===========================================================================
+  // Recording
+  // ===========================================================================
+  reg  [                   CAP_LIMIT_W-1:0] cap_clip_limit;
+  reg  [                        CAP_AW-1:0] cap_u_cnt;
+  reg                                       cap_u_active;
+  reg  [                    CAP_WAIT_W-1:0] cap_f_wait;
+  reg  [                        CAP_AW-1:0] cap_f_cnt;
+  reg  [                        CAP_AW-1:0] cap_clip_cnt;
+  reg                                       cap_seen_gap;
+  reg                                       cap_seen_uflow;
+  reg                                       cap_seen_bypass;
+
+  wire                                      cap_u_write;
+  wire                                      cap_f_write;
+  wire                                      cap_adc_clipped;
+
+  // CAP_CFG bits between PLANT_DELAY and CLIP_LIMIT are not used
+  wire [CAP_CLIP_LSB-CAP_DELAY_FIELD_W-1:0] cap_cfg_spare_unused;
+
+  assign cap_cfg_spare_unused = reg_cap_cfg[CAP_CLIP_LSB-1:CAP_DELAY_FIELD_W];
+
+  assign cap_u_write = rec_record && cap_u_active;
+  assign cap_f_write = rec_record && (cap_f_wait == {CAP_WAIT_W{1'b0}});
+  assign cap_adc_clipped = (cap_adc_s1[VL_ADC_W-1:0] == CAP_ADC_MAX) ||
+      (cap_adc_s1[VL_ADC_W-1:0] == CAP_ADC_MIN) ||
+      (cap_adc_s1[CAP_RAW_W-1:VL_ADC_W] == CAP_ADC_MAX) ||
+      (cap_adc_s1[CAP_RAW_W-1:VL_ADC_W] == CAP_ADC_MIN);
+
+  assign rec_u_write = cap_u_write;
+  assign rec_f_write = cap_f_write;
+  assign rec_last = cap_f_write && (cap_f_cnt == CAP_F_LAST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_clip_limit  <= {CAP_LIMIT_W{1'b0}};
+      cap_u_cnt       <= {CAP_AW{1'b0}};
+      cap_u_active    <= 1'b0;
+      cap_f_wait      <= {CAP_WAIT_W{1'b0}};
+      cap_f_cnt       <= {CAP_AW{1'b0}};
+      cap_clip_cnt    <= {CAP_AW{1'b0}};
+      cap_seen_gap    <= 1'b0;
+      cap_seen_uflow  <= 1'b0;
+      cap_seen_bypass <= 1'b0;
+    end else if (rec_start) begin
+      cap_clip_limit  <= reg_cap_cfg[CAP_CLIP_LSB+:CAP_LIMIT_W];
+      cap_u_cnt       <= {CAP_AW{1'b0}};
+      cap_u_active    <= 1'b1;
+      cap_f_wait      <= CAP_F_OFFSET + {1'b0, reg_cap_cfg[CAP_DELAY_FIELD_W-1:0]};
+      cap_f_cnt       <= {CAP_AW{1'b0}};
+      cap_clip_cnt    <= {CAP_AW{1'b0}};
+      cap_seen_gap    <= 1'b0;
+      cap_seen_uflow  <= 1'b0;
+      cap_seen_bypass <= 1'b0;
+    end else if (rec_record) begin
+      if (cap_u_write) begin
+        cap_u_cnt <= cap_u_cnt + 1'b1;
+        if (cap_u_cnt == CAP_U_LAST) cap_u_active <= 1'b0;
+        if (!cap_u_valid_s1) cap_seen_uflow <= 1'b1;
+        if (cap_bypass_s1) cap_seen_bypass <= 1'b1;
+      end
+      if (!cap_f_write) begin
+        cap_f_wait <= cap_f_wait - 1'b1;
+      end else begin
+        cap_f_cnt <= cap_f_cnt + 1'b1;
+        if (!cap_adc_valid_s1) cap_seen_gap <= 1'b1;
+        if (cap_adc_valid_s1 && cap_adc_clipped) cap_clip_cnt <= cap_clip_cnt + 1'b1;
+      end
+    end
+  end
+
+  // capture end, lowest reason first
+  always @(*) begin
+    if ({{(CAP_LIMIT_W - CAP_AW) {1'b0}}, cap_clip_cnt} > cap_clip_limit) begin
+      rec_reason = CAP_REJ_CLIP;
+    end else if (cap_seen_gap) begin
+      rec_reason = CAP_REJ_GAP;
+    end else if (cap_seen_uflow) begin
+      rec_reason = CAP_REJ_UFLOW;
+    end else if (cap_seen_bypass) begin
+      rec_reason = CAP_REJ_BYPASS;
+    end else begin
+      rec_reason = CAP_OK;
+    end
+  end
+
+  // ===========================================================================
+  // Memory ports
+  // ===========================================================================
+  // Capture writes, then one pass at a time. The engine and the register
+  // window reach the memories only while the unit is idle, the engine first.
+  // A window read that loses answers zero, because the register block
+  // refuses CAP_DATA reads while the engine is busy.
+  reg                  cap_u_en;
+  reg  [   CAP_AW-1:0] cap_u_addr;
+  reg                  cap_f_en;
+  reg  [   CAP_AW-1:0] cap_f_addr;
+  reg                  cap_y_en;
+  reg                  cap_y_we;
+  reg  [   CAP_AW-1:0] cap_y_addr;
+
+  wire                 cap_eng_rd;
+  wire                 cap_win_rd;
+  wire                 cap_win_u;
+  wire                 cap_win_f;
+  wire                 cap_win_y;
+  wire [   CAP_AW-1:0] cap_win_addr;
+
+  wire [ CAP_IQ_W-1:0] cap_u_rdata;
+  wire [CAP_RAW_W-1:0] cap_f_rdata;
+  wire [ CAP_IQ_W-1:0] cap_y_rdata;
+
+  assign cap_eng_rd = nwt_cap_rd_en && !rec_busy;
+  assign cap_win_rd = reg_cap_rd_en && !rec_busy && !nwt_cap_rd_en;
+  assign cap_win_u = cap_win_rd && (reg_cap_rd_mem == CAP_MEM_U) &&
+      (reg_cap_rd_index < CAP_U_LIMIT);
+  assign cap_win_f = cap_win_rd && (reg_cap_rd_mem == CAP_MEM_F) &&
+      (reg_cap_rd_index < CAP_F_LIMIT);
+  assign cap_win_y = cap_win_rd && (reg_cap_rd_mem == CAP_MEM_Y) &&
+      (reg_cap_rd_index < CAP_U_LIMIT);
+  assign cap_win_addr = reg_cap_rd_index[CAP_AW-1:0];
+
+  always @(*) begin
+    cap_u_en   = 1'b0;
+    cap_u_addr = cap_u_cnt;
+    if (rec_idle) begin
+      cap_u_en   = cap_eng_rd || cap_win_u;
+      cap_u_addr = cap_eng_rd ? nwt_cap_rd_addr : cap_win_addr;
+    end else if (rec_record) begin
+      cap_u_en = cap_u_write;
+    end else if (rec_corr) begin
+      cap_u_en   = corr_u_rd_en;
+      cap_u_addr = corr_u_rd_addr;
+    end else if (rec_farrow) begin
+      cap_u_en   = farrow_u_rd_en;
+      cap_u_addr = farrow_u_rd_addr;
+    end else if (rec_error) begin
+      cap_u_en   = err_u_rd_en;
+      cap_u_addr = err_u_rd_addr;
+    end
+  end
+
+  always @(*) begin
+    cap_f_en   = 1'b0;
+    cap_f_addr = cap_f_cnt;
+    if (rec_idle) begin
+      cap_f_en   = cap_win_f;
+      cap_f_addr = cap_win_addr;
+    end else if (rec_record) begin
+      cap_f_en = cap_f_write;
+    end else if (rec_corr) begin
+      cap_f_en   = corr_f_rd_en;
+      cap_f_addr = corr_f_rd_addr;
+    end else if (rec_farrow) begin
+      cap_f_en   = farrow_f_rd_en;
+      cap_f_addr = farrow_f_rd_addr;
+    end
+  end
+
+  always @(*) begin
+    cap_y_en   = 1'b0;
+    cap_y_we   = 1'b0;
+    cap_y_addr = farrow_y_wr_addr;
+    if (rec_idle) begin
+      cap_y_en   = cap_eng_rd || cap_win_y;
+      cap_y_addr = cap_eng_rd ? nwt_cap_rd_addr : cap_win_addr;
+    end else if (rec_farrow) begin
+      cap_y_en = farrow_y_wr_en;
+      cap_y_we = farrow_y_wr_en;
+    end else if (rec_error) begin
+      cap_y_en   = err_y_rd_en;
+      cap_y_addr = err_y_rd_addr;
+    end
+  end
+
+  vl_ram_sp #(
+      .DEPTH (CAP_U_WORDS),
+      .WIDTH (CAP_IQ_W),
+      .ADDR_W(CAP_U_AW)
+  ) u_u_ram (
+      .clk  (clk),
+      .en   (cap_u_en),
+      .we   (cap_u_write),
+      .addr (cap_u_addr[CAP_U_AW-1:0]),
+      .wdata(cap_u_s1),
+      .rdata(cap_u_rdata)
+  );
+
+  vl_ram_sp #(
+      .DEPTH (CAP_F_WORDS),
+      .WIDTH (CAP_RAW_W),
+      .ADDR_W(CAP_F_AW)
+  ) u_f_ram (
+      .clk  (clk),
+      .en   (cap_f_en),
+      .we   (cap_f_write),
+      .addr (cap_f_addr[CAP_F_AW-1:0]),
+      .wdata(cap_adc_s1),
+      .rdata(cap_f_rdata)
+  );
+
+  vl_ram_sp #(
+      .DEPTH (CAP_U_WORDS),
+      .WIDTH (CAP_IQ_W),
+      .ADDR_W(CAP_U_AW)
+  ) u_y_ram (
+      .clk  (clk),
+      .en   (cap_y_en),
+      .we   (cap_y_we),
+      .addr (cap_y_addr[CAP_U_AW-1:0]),
+      .wdata(farrow_y_wr_data),
+      .rdata(cap_y_rdata)
+  );
+
+  // Address bits above a memory's depth stay unconnected below 8,192 samples
+  wire [3*CAP_AW-1:0] cap_addr_unused;
+
+  assign cap_addr_unused = {cap_u_addr, cap_f_addr, cap_y_addr};
+
+  assign rec_u_data      = cap_u_rdata;
+  assign rec_f_data      = cap_f_rdata;
+  assign rec_y_data      = cap_y_rdata;
+
+  // ===========================================================================
+  // Register window answer, two cycles after the request
+  // ===========================================================================
+  reg cap_win_pend_s1;
+  reg cap_win_u_s1;
+  reg cap_win_f_s1;
+  reg cap_win_y_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_win_pend_s1 <= 1'b0;
+      cap_win_u_s1    <= 1'b0;
+      cap_win_f_s1    <= 1'b0;
+      cap_win_y_s1    <= 1'b0;
+      cap_rd_valid    <= 1'b0;
+      cap_rd_data     <= {CAP_IQ_W{1'b0}};
+    end else begin
+      cap_win_pend_s1 <= reg_cap_rd_en;
+      cap_win_u_s1    <= cap_win_u;
+      cap_win_f_s1    <= cap_win_f;
+      cap_win_y_s1    <= cap_win_y;
+      cap_rd_valid    <= cap_win_pend_s1;
+      if (cap_win_u_s1) begin
+        cap_rd_data <= cap_u_rdata;
+      end else if (cap_win_f_s1) begin
+        cap_rd_data <= {
+          {(VL_SAMPLE_W - VL_ADC_W) {cap_f_rdata[CAP_RAW_W-1]}},
+          cap_f_rdata[CAP_RAW_W-1:VL_ADC_W],
+          {(VL_SAMPLE_W - VL_ADC_W) {cap_f_rdata[VL_ADC_W-1]}},
+          cap_f_rdata[VL_ADC_W-1:0]
+        };
+      end else if (cap_win_y_s1) begin
+        cap_rd_data <= cap_y_rdata;
+      end else begin
+        cap_rd_data <= {CAP_IQ_W{1'b0}};
+      end
+    end
+  end
+
+endmodule
