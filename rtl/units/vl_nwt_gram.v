@@ -155,8 +155,8 @@ module vl_nwt_gram #(
   reg  [NWT_CTL_LEN*NWT_CTL_W-1:0] nwt_ctl_line;
 
   wire                             nwt_first_s39;
+  wire                             nwt_acc_s41;
   wire                             nwt_load_s42;
-  wire                             nwt_acc_s42;
   wire                             nwt_last_s44;
   wire                             nwt_final_s44;
 
@@ -169,8 +169,8 @@ module vl_nwt_gram #(
   end
 
   assign nwt_first_s39 = nwt_ctl_line[(NWT_TAP_STAGE-1)*NWT_CTL_W+NWT_CTL_FIRST];
+  assign nwt_acc_s41   = nwt_ctl_line[(NWT_TERM_STAGE-2)*NWT_CTL_W+NWT_CTL_ACC];
   assign nwt_load_s42  = nwt_ctl_line[(NWT_TERM_STAGE-1)*NWT_CTL_W+NWT_CTL_LOAD];
-  assign nwt_acc_s42   = nwt_ctl_line[(NWT_TERM_STAGE-1)*NWT_CTL_W+NWT_CTL_ACC];
   assign nwt_last_s44  = nwt_ctl_line[(NWT_HOLD_STAGE-1)*NWT_CTL_W+NWT_CTL_LAST];
   assign nwt_final_s44 = nwt_ctl_line[(NWT_HOLD_STAGE-1)*NWT_CTL_W+NWT_CTL_FINAL];
 
@@ -498,9 +498,16 @@ module vl_nwt_gram #(
       assign nwt_ri_wide = {nwt_ri_s41[NWT_PROD_W-1], nwt_ri_s41};
       assign nwt_ir_wide = {nwt_ir_s41[NWT_PROD_W-1], nwt_ir_s41};
 
+      // A term outside the accumulated range is zero, so the sums below take
+      // only the load flag, and after their adders.
       always @(posedge clk) begin
-        nwt_term_re_s42 <= nwt_rr_wide + nwt_ii_wide;
-        nwt_term_im_s42 <= nwt_ri_wide - nwt_ir_wide;
+        if (nwt_acc_s41) begin
+          nwt_term_re_s42 <= nwt_rr_wide + nwt_ii_wide;
+          nwt_term_im_s42 <= nwt_ri_wide - nwt_ir_wide;
+        end else begin
+          nwt_term_re_s42 <= {NWT_TERM_W{1'b0}};
+          nwt_term_im_s42 <= {NWT_TERM_W{1'b0}};
+        end
       end
 
       // Each 48-bit sum is kept as two 24-bit halves. The low half's carry
@@ -510,11 +517,6 @@ module vl_nwt_gram #(
         wire [NWT_TERM_W-1:0] nwt_term_s42;
         wire [NWT_HALF_W-1:0] nwt_term_lo;
         wire [NWT_HALF_W-1:0] nwt_term_hi;
-        wire [NWT_HALF_W-1:0] nwt_lo_base;
-        wire [NWT_HALF_W-1:0] nwt_hi_base;
-        wire [NWT_HALF_W-1:0] nwt_hi_add;
-        wire                  nwt_carry_in;
-
         reg  [NWT_HALF_W-1:0] nwt_sum_lo;
         reg  [NWT_HALF_W-1:0] nwt_sum_hi;
         reg                   nwt_sum_carry;
@@ -525,17 +527,14 @@ module vl_nwt_gram #(
           {(NWT_HALF_W - NWT_TERM_HI_W) {nwt_term_s42[NWT_TERM_W-1]}},
           nwt_term_s42[NWT_TERM_W-1:NWT_HALF_W]
         };
-        assign nwt_lo_base = nwt_load_s42 ? {NWT_HALF_W{1'b0}} : nwt_sum_lo;
-        assign nwt_hi_base = nwt_load_s42 ? {NWT_HALF_W{1'b0}} : nwt_sum_hi;
-        assign nwt_hi_add = nwt_acc_s42 ? nwt_term_hi : {NWT_HALF_W{1'b0}};
-        assign nwt_carry_in = !nwt_load_s42 && nwt_sum_carry;
 
         always @(posedge clk) begin
-          nwt_sum_hi <= nwt_hi_base + nwt_hi_add + {{(NWT_HALF_W - 1) {1'b0}}, nwt_carry_in};
-          if (nwt_acc_s42) begin
-            {nwt_sum_carry, nwt_sum_lo} <= {1'b0, nwt_lo_base} + {1'b0, nwt_term_lo};
+          if (nwt_load_s42) begin
+            nwt_sum_hi <= nwt_term_hi;
+            {nwt_sum_carry, nwt_sum_lo} <= {1'b0, nwt_term_lo};
           end else begin
-            nwt_sum_carry <= 1'b0;
+            nwt_sum_hi <= nwt_sum_hi + nwt_term_hi + {{(NWT_HALF_W - 1) {1'b0}}, nwt_sum_carry};
+            {nwt_sum_carry, nwt_sum_lo} <= {1'b0, nwt_sum_lo} + {1'b0, nwt_term_lo};
           end
         end
 
