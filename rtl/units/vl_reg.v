@@ -240,7 +240,23 @@ module vl_reg #(
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  wire [REG_ADDR_W-1:0] reg_addr = {paddr[REG_ADDR_W-1:REG_WORD_LSB], {REG_WORD_LSB{1'b0}}};
+  // The access cycles decode the address, data and strobes registered in
+  // the setup cycle, so that refusable writes are judged from registers and
+  // not from the ports. The registers have no reset, because a transfer set
+  // up in the last cycle of a reset must still find its address.
+  reg  [REG_ADDR_W-1:0] reg_addr;
+  reg  [REG_WORD_W-1:0] reg_pwdata;
+  reg  [           3:0] reg_pstrb;
+  wire [REG_ADDR_W-1:0] reg_setup_addr = {paddr[REG_ADDR_W-1:REG_WORD_LSB], {REG_WORD_LSB{1'b0}}};
+
+  always @(posedge clk) begin
+    if (psel & ~penable) begin
+      reg_addr   <= reg_setup_addr;
+      reg_pwdata <= pwdata;
+      reg_pstrb  <= pstrb;
+    end
+  end
+
   wire [REG_ADDR_W-1:0] reg_cnt_offset = reg_addr - VL_ADDR_CNT_BASE;
   wire [REG_ADDR_W-1:0] reg_car_offset = reg_addr - VL_ADDR_CAR_BASE;
   wire [REG_ADDR_W-1:0] reg_coef_offset = reg_addr - VL_ADDR_COEF_BANK0;
@@ -284,11 +300,15 @@ module vl_reg #(
 
   // The read ports follow paddr without a register so that the coefficient
   // or step is back in the first access cycle.
+  wire [REG_ADDR_W-1:0] reg_setup_coef = reg_setup_addr - VL_ADDR_COEF_BANK0;
+  wire [REG_ADDR_W-1:0] reg_setup_step = reg_setup_addr - VL_ADDR_STEP_BASE;
+  wire reg_setup_cap_data = (reg_setup_addr == VL_ADDR_CAP_DATA);
+
   always @* begin
-    reg_coef_rd_bank  = reg_coef_bank;
-    reg_coef_rd_index = reg_coef_index;
-    reg_step_rd_index = reg_step_p;
-    reg_step_rd_imag  = reg_step_offset[REG_STEP_IMAG];
+    reg_coef_rd_bank  = reg_setup_coef[REG_BANK_LSB];
+    reg_coef_rd_index = reg_setup_coef[REG_WORD_LSB+:VL_COEF_AW];
+    reg_step_rd_index = reg_setup_step[REG_STEP_LSB+:REG_STEP_P_W];
+    reg_step_rd_imag  = reg_setup_step[REG_STEP_IMAG];
   end
 
   // ==========================================================================
@@ -309,7 +329,7 @@ module vl_reg #(
   reg  [REG_WORD_W-1:0] reg_cap_addr_q;
 
   reg  [REG_WORD_W-1:0] reg_rd_value;
-  wire [REG_WORD_W-1:0] reg_merged = merge_strobed(reg_rd_value, pwdata, pstrb);
+  wire [REG_WORD_W-1:0] reg_merged = merge_strobed(reg_rd_value, reg_pwdata, reg_pstrb);
   wire                  reg_wr_go = psel & penable & pready & pwrite & ~pslverr;
   wire                  reg_wr_ok;
 
@@ -588,11 +608,11 @@ module vl_reg #(
   genvar lane;
   generate
     for (lane = 0; lane < REG_NUM_BYTES; lane = lane + 1) begin : g_lane
-      assign reg_strobe_mask[lane*REG_BYTE_W+:REG_BYTE_W] = {REG_BYTE_W{pstrb[lane]}};
+      assign reg_strobe_mask[lane*REG_BYTE_W+:REG_BYTE_W] = {REG_BYTE_W{reg_pstrb[lane]}};
     end
   endgenerate
 
-  wire [REG_WORD_W-1:0] reg_wr_ones = pwdata & reg_strobe_mask;
+  wire [REG_WORD_W-1:0] reg_wr_ones = reg_pwdata & reg_strobe_mask;
   wire reg_engine_idle = (seq_engine_state == VL_ENGINE_IDLE);
 
   reg reg_cap_wait;
@@ -601,7 +621,7 @@ module vl_reg #(
 
   // A CAP_DATA read goes out in the setup cycle, because the capture unit
   // takes up to three cycles to answer and the transfer may wait four.
-  assign reg_cap_rd_en    = psel & ~penable & ~pwrite & reg_sel_cap_data & reg_engine_idle;
+  assign reg_cap_rd_en    = psel & ~penable & ~pwrite & reg_setup_cap_data & reg_engine_idle;
   assign reg_cap_rd_mem   = reg_cap_addr_q[VL_CAPADDR_MEM_SHIFT+:REG_CAP_MEM_W];
   assign reg_cap_rd_index = reg_cap_addr_q[REG_CAP_INDEX_W-1:0];
 
