@@ -208,7 +208,10 @@ module vl_basis #(
   // ---------------------------------------------------------------------------
   // Term products and output
   // ---------------------------------------------------------------------------
+  // The early orders below read their powers from the step register instead
+  // verilator lint_off UNUSEDSIGNAL
   wire [BASIS_POWERS*BASIS_MAG_W-1:0] basis_q_all;
+  // verilator lint_on UNUSEDSIGNAL
   wire [            BASIS_POWERS-1:0] basis_sat_all;
 
   assign basis_q_all   = g_row[BASIS_POWERS].basis_pow;
@@ -233,11 +236,34 @@ module vl_basis #(
       wire        [        BASIS_FRAC-1:0] basis_i_frac_unused;
       wire        [        BASIS_FRAC-1:0] basis_q_frac_unused;
 
-      assign basis_q = $signed({1'b0, basis_q_all[(order-2)*BASIS_MAG_W+:BASIS_MAG_W]});
+      // Every other order multiplies a stage early, from the power chain's
+      // step register and the previous sample register, and holds its
+      // product for a stage. Each sample register then feeds half of the
+      // products, because one register under all of them misses the clock.
+      if (((DPD_ORDER - order) % 2) == 1) begin : g_early
+        reg signed [BASIS_TERM_PROD_W-1:0] basis_early_i;
+        reg signed [BASIS_TERM_PROD_W-1:0] basis_early_q;
+
+        assign basis_q = $signed(
+            {1'b0, g_row[BASIS_POWERS].g_step.basis_step_pow[(order-2)*BASIS_MAG_W+:BASIS_MAG_W]}
+        );
+
+        always @(posedge clk) begin
+          basis_early_i <= basis_q * $signed(basis_u_sat_prod[VL_SAMPLE_W-1:0]);
+          basis_early_q <= basis_q * $signed(basis_u_sat_prod[BASIS_IQ_W-1:VL_SAMPLE_W]);
+          basis_prod_i  <= basis_early_i;
+          basis_prod_q  <= basis_early_q;
+        end
+      end else begin : g_late
+        assign basis_q = $signed({1'b0, basis_q_all[(order-2)*BASIS_MAG_W+:BASIS_MAG_W]});
+
+        always @(posedge clk) begin
+          basis_prod_i <= basis_q * $signed(basis_u_prod[VL_SAMPLE_W-1:0]);
+          basis_prod_q <= basis_q * $signed(basis_u_prod[BASIS_IQ_W-1:VL_SAMPLE_W]);
+        end
+      end
 
       always @(posedge clk) begin
-        basis_prod_i   <= basis_q * $signed(basis_u_prod[VL_SAMPLE_W-1:0]);
-        basis_prod_q   <= basis_q * $signed(basis_u_prod[BASIS_IQ_W-1:VL_SAMPLE_W]);
         basis_prod_sat <= basis_sat_all[order-2];
       end
 
