@@ -26,3 +26,9 @@ ELAB_CMD         = gatesyn lint --top vl_top --rules chip --no-latches \
 # Synthesis at the slow corner
 # ----------------------------------------------------------------------------
 SYNTH_CMD        = gatesyn tools/synth.tcl
+
+# ----------------------------------------------------------------------------
+# Layout and equivalence of one unit
+# ----------------------------------------------------------------------------
+# Arguments: OUT UNIT SIZE THREADS [NAME=VALUE ...]
+PNR_UNIT_CMD     = bash tools/pnr_unit.sh
