@@ -17,7 +17,8 @@ include tools/tools.mk
 include syn/libs.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-header \
-        test-sim test-unit test-verilator targets synth mutants mutants-prove tables clean
+        test-sim test-unit test-verilator targets synth pnr pnr-report mutants mutants-prove \
+        tables clean
 
 all: lint test elab
 
@@ -108,6 +109,33 @@ synth:
 	$(SYNTH_CMD) $(BUILD)/synth syn/vl_top.sdc $(RTL_F) $(JOBS) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) \
 	    > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
 	cat $(BUILD)/synth/summary.txt
+
+# ----------------------------------------------------------------------------
+# Layout and equivalence, unit by unit, outside CI
+# ----------------------------------------------------------------------------
+# Each run is UNIT-SIZE. A reduced size lists its parameters in
+# PNR_PARAMS_UNIT-SIZE as NAME=VALUE words. Every run is attempted before the
+# report gives the verdict.
+PNR_RUNS ?= vl_reg-default vl_seq-default vl_pk-default vl_cpg-default \
+            vl_act-default vl_nwt-default vl_cap-default vl_fsc-default
+PNR_DIRS  = $(addprefix $(BUILD)/pnr/,$(PNR_RUNS))
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr-$$run || status=1; \
+	done; \
+	$(PYTHON) scripts/pnr_report.py $(PNR_DIRS) || status=1; \
+	exit $$status
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py $(PNR_DIRS)
+
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(PNR_UNIT_CMD) $(BUILD)/pnr/$* $(firstword $(subst -, ,$*)) $(lastword $(subst -, ,$*)) \
+	    $(JOBS) $(PNR_PARAMS_$*)
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy of the tree

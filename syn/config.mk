@@ -1,0 +1,73 @@
+# ============================================================================
+# config.mk : layout settings of one unit on ASAP7
+# ============================================================================
+# UNIT names the top module and UNIT_NETLIST its synthesized netlist. SIZE
+# names the parameter set, so that each size keeps its own results.
+
+UNIT          ?= vl_reg
+SIZE          ?= default
+UNIT_NETLIST  ?= $(WORK_HOME)/$(UNIT)_$(SIZE).v
+SYN_DIR       := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(UNIT)
+export DESIGN_NICKNAME     = villarrica
+export FLOW_VARIANT        = $(UNIT)_$(SIZE)
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export SDC_FILE            = $(SYN_DIR)vl_unit.sdc
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+# The macros have a typical-corner model only, which stands in at both
+# corners.
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                             $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION    ?= 45
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       ?= 0.60
+
+# The register file and the wide units have more ports than a core of their
+# logic has edge, so pins take every track.
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+
+# Recovery and removal checks stay off until the reset nets are buffered in
+# placement, because an unbuffered reset would otherwise steer the early
+# repairs.
+export PRE_FLOORPLAN_TCL   = $(SYN_DIR)pre_place.tcl
+
+# ----------------------------------------------------------------------------
+# Repair and routing
+# ----------------------------------------------------------------------------
+export TNS_END_PERCENT     = 100
+
+# Hold is repaired on estimated wires, and the extracted wires of the final
+# report can take a few ps back, so repairs aim 15 ps above zero.
+export HOLD_SLACK_MARGIN   = 15
+export SKIP_LAST_GASP      = 0
+export ROUTING_LAYER_ADJUSTMENT = 0.45
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl
