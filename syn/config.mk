@@ -64,6 +64,7 @@ export TNS_END_PERCENT     = 100
 # Hold is repaired on estimated wires, and the extracted wires of the final
 # report can take a few ps back, so repairs aim 15 ps above zero.
 export HOLD_SLACK_MARGIN   = 15
+export POST_CTS_TCL        = $(SYN_DIR)hold_repair.tcl
 export SKIP_LAST_GASP      = 0
 export ROUTING_LAYER_ADJUSTMENT = 0.45
 
