@@ -803,3 +803,106 @@ match their ports by name:
 
    bind vl_top vl_axis_chk u_axis_chk (.*);
    bind vl_top vl_apb_chk u_apb_chk (.*);
+
+7. Layout and equivalence
+=========================
+
+The full-size design holds about 655,000 cells after synthesis. A design past
+40,000 cells is laid out unit by unit or at reduced sizes, so ``make pnr``
+lays it out unit by unit. Every unit is synthesized at the slow
+corner on its own, placed and routed by the stock OpenROAD flow on ASAP7 with
+the macros of the platform, and its routed netlist is proved equal to its
+RTL by the equivalence checker. ``make pnr`` runs outside CI. The commands of
+the synthesis, layout and equivalence tools come from ``tools/``.
+
+7.1 Units and sizes
+-------------------
+
+Each unit is laid out once, at the parameters of the default build
+(``NUM_CARRIERS`` 8, ``DPD_ORDER`` 7, ``DPD_MEMORY`` 4, ``CAP_DEPTH``
+4,096). No unit needs a reduced size, because the largest one, ``vl_nwt``,
+routes in one run on three cores. The two passes of the CFR use the same
+``vl_pk`` and ``vl_cpg`` with the same parameters, so one layout of each
+stands for both. The units are listed below with their cells after the
+synthesis step of ``make pnr``.
+
+==========  ==========  ================  =================================
+Unit        Size        Cells after       Widest datapath laid out
+                        synthesis
+==========  ==========  ================  =================================
+``vl_reg``  default     5,318             APB read multiplexer over every
+                                          register and window
+``vl_seq``  default     8,262             binary32 multiply of the
+                                          evaluation pair
+``vl_pk``   default     12,093            magnitude and rotation CORDICs
+``vl_cpg``  default     66,433            six 16x16 complex pulse products
+                                          and the subtraction sum
+``vl_act``  default     95,881            28 complex MACs and the limiter
+``vl_cap``  default     97,020            64-lag correlation and the gain
+                                          fit products
+``vl_fsc``  default     126,058           eight-carrier downmix, CIC and
+                                          the weight divider
+``vl_nwt``  default     181,961           16 complex Gram MACs and the
+                                          binary32 solve
+==========  ==========  ================  =================================
+
+A reduced size is given in the Makefile as ``PNR_PARAMS_UNIT-SIZE`` with
+``NAME=VALUE`` words, and ``make pnr PNR_RUNS=vl_reg-default`` runs a chosen
+subset. The RAM wrappers map memories over 4,096 bits to ``fakeram7_256x32``
+and ``fakeregfile_128x64``, which are placed as macros with a 2 um halo. The
+platform gives them one typical-corner model, which stands in at both
+corners.
+
+7.2 Constraints and pass criteria
+---------------------------------
+
+The unit SDC (``syn/vl_unit.sdc``) keeps the clock and port budgets of the
+chip SDC. Every port of a unit meets either a register or the logic of a
+neighbour, so each takes the budget of a chip port. The constraints are
+listed below.
+
+==========================  ==============================================
+Constraint                  Value
+==========================  ==============================================
+clock ``clk``               2,083 ps (480 MHz), 50 ps uncertainty
+input delay                 600 ps maximum, 50 ps minimum, every input
+output delay                600 ps maximum, 50 ps minimum, every output
+``rst_n``                   false path, released through the reset
+                            synchronizer of the top level
+==========================  ==============================================
+
+Setup and hold are timed at the WC corner (slow libraries) and at the BC
+corner (fast libraries) with extracted wires. Before placement only data pins
+are timed, because the reset nets leave synthesis unbuffered. After the clock
+tree, hold is repaired with a 15 ps margin and no cap on the number of
+buffers, since the 50 ps uncertainty makes nearly every short path miss hold
+at the fast corner.
+
+A unit passes when every item below holds. ``scripts/pnr_report.py`` reads
+the layout reports and fails on a missing report or section, a line it does
+not parse, or any item that does not hold.
+
+==========================  ==============================================
+Item                        Pass
+==========================  ==============================================
+routing                     every net with two or more pins has wires
+router DRC                  no violation in the router's final report
+setup slack, WC and BC      0 ps or more
+hold slack, WC and BC       0 ps or more
+equivalence                 the checker exits 0 on the routed netlist
+==========================  ==============================================
+
+The report prints, for each unit, the cells (without fill and tap cells),
+the area, the worst setup and hold slack at each corner, the unrouted nets,
+the DRC count, the equivalence result and the run time.
+
+7.3 What is left out
+--------------------
+
+The top level itself (``vl_top``: the reset synchronizer, the glue between
+units and the wires between them) is not laid out. Paths that cross units
+are covered only as far as the port budgets of each side bound them. The
+GDS is merged by the flow but not checked by a separate DRC or LVS deck,
+since the platform has none beyond the router's rules. The gate-level test
+of the synthesized netlist and the start-from-X check are separate targets
+(``make gls`` and ``make xstart``), which a release runs after ``make pnr``.
