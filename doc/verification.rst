@@ -840,8 +840,9 @@ Unit        Size        Cells after       Widest datapath laid out
 ``vl_act``  default     95,881            28 complex MACs and the limiter
 ``vl_cap``  default     97,020            64-lag correlation and the gain
                                           fit products
-``vl_fsc``  default     126,058           eight-carrier downmix, CIC and
-                                          the weight divider
+``vl_fsc``  default     126,058           eight-carrier downmix and CIC,
+                                          binary32 evaluation and the
+                                          weight divider
 ``vl_nwt``  default     181,961           16 complex Gram MACs and the
                                           binary32 solve
 ==========  ==========  ================  =================================
