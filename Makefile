@@ -18,7 +18,7 @@ include syn/libs.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-header \
         test-sim test-unit test-verilator formal targets synth gls xstart gate-netlist \
-        mutants mutants-prove tables clean
+        pnr pnr-report mutants mutants-prove tables clean
 
 all: lint test elab
 
@@ -115,6 +115,8 @@ synth:
 # ----------------------------------------------------------------------------
 formal:
 	$(PYTHON) scripts/formal.py --list dv/formal/proofs.txt --out $(BUILD)/formal -j $(JOBS)
+
+# ----------------------------------------------------------------------------
 # Gate-level runs of the synthesized netlist, outside CI
 # ----------------------------------------------------------------------------
 # Both runs take the netlist that make synth left in BUILD and fail without it.
@@ -141,6 +143,33 @@ xstart: gate-netlist
 	grep -E '^TEST ' $(BUILD)/xstart/sim.log; \
 	echo "xstart: exit $$status, $$(( $$(date +%s) - start )) s, log $(BUILD)/xstart/sim.log"; \
 	[ $$status -eq 0 ] && grep -qE '^TEST xstart PASS$$' $(BUILD)/xstart/sim.log
+
+# ----------------------------------------------------------------------------
+# Layout and equivalence, unit by unit, outside CI
+# ----------------------------------------------------------------------------
+# Each run is UNIT-SIZE. A reduced size lists its parameters in
+# PNR_PARAMS_UNIT-SIZE as NAME=VALUE words. Every run is attempted before the
+# report gives the verdict.
+PNR_RUNS ?= vl_reg-default vl_seq-default vl_pk-default vl_cpg-default \
+            vl_act-default vl_nwt-default vl_cap-default vl_fsc-default
+PNR_DIRS  = $(addprefix $(BUILD)/pnr/,$(PNR_RUNS))
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr-$$run || status=1; \
+	done; \
+	$(PYTHON) scripts/pnr_report.py $(PNR_DIRS) || status=1; \
+	exit $$status
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py $(PNR_DIRS)
+
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(PNR_UNIT_CMD) $(BUILD)/pnr/$* $(firstword $(subst -, ,$*)) $(lastword $(subst -, ,$*)) \
+	    $(JOBS) $(PNR_PARAMS_$*)
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy of the tree
