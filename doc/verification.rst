@@ -25,6 +25,10 @@ Component                Function
                          (roll-off 0.1, 8 symbols each side) at 4.8, 9.6, 19.2 or
                          38.4 Msym/s, one NCO per carrier, scaled to an rms level
                          and rounded to 16 bits with saturation
+``vl_stream``            streaming modulator with the same carriers and pulses: fresh
+                         symbols for every sample with no period, gains from the pulse
+                         energy, scheduled retunes and level changes, made one block at a
+                         time (``adapt_fresh``, ``adapt_narrow`` and the fair-share tests)
 ``vl_axis_source``       AXI4-Stream source with random gaps, a pause that holds
                          ``s_axis_tvalid`` low, and a peak-cluster mode
 ``vl_apb_master``        APB4 requester with 0 to 3 random idle cycles between

@@ -377,6 +377,7 @@ localparam int  FREEZE_CFR_THRESH   = 30000;    // above every peak, so CFR canc
 localparam int  ADAPT_SLOTS         = 40000;    // least DAC records of a short adaptation test
 localparam int  POWER_GUARD         = 8;        // a pair repeats beyond P_r/8
 localparam real FRESH_RMS           = 0.16;
+localparam int  FRESH_BLOCK         = 8192;     // stream samples made at a time
 localparam int  FRESH_CFR_THRESH    = 11796;    // 0.36 of full scale, about 7 dB over the rms
 localparam int  FRESH_CFR_WINDOW    = 4;
 localparam int  FRESH_SHORT_ITERATIONS = 2;

@@ -1460,7 +1460,7 @@
   // ==========================================================================
   // Fresh-symbol stimulus
   // ==========================================================================
-  vl_symbol_stream fresh;
+  vl_stream        fresh;
   real             fresh_iteration_acpr[$];
 
   // The amplifier's 1 dB compression sits at the 1e-4 peak of the DAC signal,
@@ -1469,6 +1469,7 @@
   task fresh_setup(vl_carrier carriers[$], int slots, int cycles, int thresh = 0,
                    int span = RRC_SPAN);
     real peak;
+    real stream_peak;
     foreach (carriers[c]) begin
       modulator.add(carriers[c]);
       trace.param($sformatf("carrier_%0d", c), $sformatf("%0.3f %0.3f", carriers[c].mhz,
@@ -1476,9 +1477,11 @@
     end
     carrier_block(modulator.carriers, block_centre, block_width);
     count_restores = 1'b1;
-    fresh = new(stimulus_rng, carriers, FRESH_RMS, span);
-    source.endless = fresh;
-    peak = (thresh > 0) ? real'(thresh) / 32768.0 : fresh.peak;
+    fresh = new(stimulus_rng, FRESH_RMS, span);
+    foreach (carriers[c]) fresh.add(carriers[c]);
+    source.attach(fresh, FRESH_BLOCK);
+    stream_peak = fresh.first_block_peak(STREAM_PEAK_PROBABILITY);
+    peak = (thresh > 0) ? real'(thresh) / 32768.0 : stream_peak;
     plant.set_peak_level(peak);
     plant.receiver.set_latency(PLANT_LATENCY);
     plant.enabled = 1'b1;
@@ -1489,7 +1492,7 @@
     release_reset(6);
     plant.describe();
     tb_note($sformatf("fresh symbols, rms %0.4f, 1e-4 peak %0.4f, block %0.2f MHz wide at %0.2f MHz",
-                      FRESH_RMS, fresh.peak, block_width, block_centre));
+                      FRESH_RMS, stream_peak, block_width, block_centre));
 
     if (thresh > 0) begin
       configure_cfr(ADAPT_FRAME_LOG2, thresh, FRESH_CFR_WINDOW, 1'b1);

@@ -10,9 +10,6 @@ class vl_axis_source;
   shortint           stream_q[];
   int                position;
 
-  // an endless stream replaces the loaded one when set
-  vl_symbol_stream   endless;
-
   // After each sample a gap of 1 to gap_max cycles starts with probability
   // gap_per_mille, and paused holds tvalid low
   int                gap_per_mille = 0;
@@ -33,10 +30,8 @@ class vl_axis_source;
 
   int                accepted;
 
-  // A stream feed replaces the looped samples with fresh blocks
-  vl_stream          feed;
-  int                feed_block = 1024;
-  int                feed_base;
+  // a stream of fresh symbols replaces the looped samples when attached
+  vl_stream          stream;
 
   function new(virtual vl_axis_if vif, vl_rng rng);
     this.vif = vif;
@@ -49,10 +44,9 @@ class vl_axis_source;
     position = 0;
   endfunction
 
-  function void attach(vl_stream stream, int block);
-    feed = stream;
-    feed_block = block;
-    feed_base = 0;
+  function void attach(vl_stream fresh, int block);
+    stream = fresh;
+    stream.block = block;
     stream_i.delete();
     stream_q.delete();
     position = 0;
@@ -75,19 +69,12 @@ class vl_axis_source;
     int phase;
     first_peak = 1'b0;
     last_peak = 1'b0;
-    if (feed != null && position - feed_base >= stream_i.size()) begin
-      feed_base += stream_i.size();
-      feed.next_block(feed_block, stream_i, stream_q);
-    end
-    if (endless != null) begin
-      bit [31:0] word = endless.sample(position);
+    if (stream != null) begin
+      bit [31:0] word = stream.sample(position);
       i = shortint'(word[15:0]);
       q = shortint'(word[31:16]);
     end else if (stream_i.size() == 0) return '0;
-    else if (feed != null) begin
-      i = stream_i[position-feed_base];
-      q = stream_q[position-feed_base];
-    end else begin
+    else begin
       i = stream_i[position%stream_i.size()];
       q = stream_q[position%stream_i.size()];
     end

@@ -157,25 +157,32 @@ endclass
 // ----------------------------------------------------------------------------
 // Streaming modulator
 // ----------------------------------------------------------------------------
-localparam int STREAM_HISTORY = 64;    // symbols kept per carrier, a power of two
-
-// Fresh symbols for every sample, in blocks of any length, with no period.
-// Carrier and total gains come from the pulse energy rather than from a
-// measured block, so that every block has the same scale.
+// Fresh symbols for every sample, with no period. Carrier and total gains come
+// from the pulse energy rather than from a measured block, so that every block
+// has the same scale. Samples are made one block at a time and the last block
+// is kept until the source has passed it.
 class vl_stream;
   vl_carrier carriers[$];
   vl_rng     rng;
   real       pulse[NUM_CLASSES][];
   real       rms;
+  int        span;
+  int        history;      // symbols kept per carrier, a power of two
   longint    produced;
 
   real       carrier_gain[$];
   real       total_gain;
   real       turns[$];
   real       cycles[$];
-  real       symbol_i[$][STREAM_HISTORY];
-  real       symbol_q[$][STREAM_HISTORY];
+  real       symbol_i[$];  // carrier c at c*history + (k mod history)
+  real       symbol_q[$];
   longint    next_symbol[$];
+
+  // last block, samples first .. first+block-1
+  int        block = 1024;
+  int        first;
+  shortint   out_i[];
+  shortint   out_q[];
 
   // scheduled changes, applied from sample change_at on
   int        change_carrier[$];
@@ -183,15 +190,18 @@ class vl_stream;
   real       change_mhz[$];
   real       change_level[$];
 
-  function new(vl_rng rng, real rms);
+  function new(vl_rng rng, real rms, int span = RRC_SPAN);
     this.rng = rng;
     this.rms = rms;
+    this.span = span;
+    history = 1;
+    while (history < 2 * span + 8) history *= 2;
     for (int k = 0; k < NUM_CLASSES; k++) build_pulse(k);
   endfunction
 
   function void build_pulse(int pulse_class);
     int halves = halves_per_symbol(pulse_class);
-    int reach = RRC_SPAN * halves;
+    int reach = span * halves;
     pulse[pulse_class] = new[2 * reach + 1];
     for (int d = -reach; d <= reach; d++)
       pulse[pulse_class][d+reach] = rrc_value(real'(d) / real'(halves));
@@ -200,10 +210,10 @@ class vl_stream;
   // Mean power of a unit-power symbol stream through the pulse
   function real shaped_power(int pulse_class);
     int  halves = halves_per_symbol(pulse_class);
-    int  reach = RRC_SPAN * halves;
+    int  reach = span * halves;
     real sum = 0.0;
     for (int n = 0; n < halves; n++) begin
-      for (int k = -2 * RRC_SPAN - 2; k <= 2 * RRC_SPAN + 2; k++) begin
+      for (int k = -2 * span - 2; k <= 2 * span + 2; k++) begin
         int offset = 2 * n - k * halves;
         if (offset >= -reach && offset <= reach)
           sum += pulse[pulse_class][offset+reach] * pulse[pulse_class][offset+reach];
@@ -214,15 +224,15 @@ class vl_stream;
 
   // The level of a silent carrier is zero, and its symbols are still drawn
   function void add(vl_carrier carrier);
-    real unused_i[STREAM_HISTORY];
-    real unused_q[STREAM_HISTORY];
     carriers.push_back(carrier);
     carrier_gain.push_back(1.0 / $sqrt(shaped_power(carrier.pulse_class)));
     turns.push_back(rng.uniform());
     cycles.push_back(real'($signed(freq_word(carrier.mhz))) / 4294967296.0);
-    symbol_i.push_back(unused_i);
-    symbol_q.push_back(unused_q);
-    next_symbol.push_back(-2 * RRC_SPAN - 2);
+    for (int slot = 0; slot < history; slot++) begin
+      symbol_i.push_back(0.0);
+      symbol_q.push_back(0.0);
+    end
+    next_symbol.push_back(-2 * span - 2);
     update_total();
   endfunction
 
@@ -256,17 +266,6 @@ class vl_stream;
     end
   endfunction
 
-  function void draw_symbols(int c, longint last);
-    real re;
-    real im;
-    while (next_symbol[c] <= last) begin
-      symbol(carriers[c].qam16, re, im);
-      symbol_i[c][int'(next_symbol[c] & (STREAM_HISTORY - 1))] = re;
-      symbol_q[c][int'(next_symbol[c] & (STREAM_HISTORY - 1))] = im;
-      next_symbol[c]++;
-    end
-  endfunction
-
   function void symbol(bit qam16, output real re, output real im);
     if (qam16) begin
       re = real'(2 * rng.below(4) - 3) / $sqrt(10.0);
@@ -277,10 +276,21 @@ class vl_stream;
     end
   endfunction
 
+  function void draw_symbols(int c, longint last);
+    real re;
+    real im;
+    while (next_symbol[c] <= last) begin
+      symbol(carriers[c].qam16, re, im);
+      symbol_i[c*history+int'(next_symbol[c]&(history-1))] = re;
+      symbol_q[c*history+int'(next_symbol[c]&(history-1))] = im;
+      next_symbol[c]++;
+    end
+  endfunction
+
   // Symbol k is centred on half sample k * halves
-  function void next_block(int length, ref shortint out_i[], ref shortint out_q[]);
-    out_i = new[length];
-    out_q = new[length];
+  function void next_block(int length, ref shortint block_i[], ref shortint block_q[]);
+    block_i = new[length];
+    block_q = new[length];
     for (int index = 0; index < length; index++) begin
       longint n = produced + index;
       real    sum_i = 0.0;
@@ -288,22 +298,22 @@ class vl_stream;
       apply_changes(n);
       foreach (carriers[c]) begin
         int     halves = halves_per_symbol(carriers[c].pulse_class);
-        int     reach = RRC_SPAN * halves;
-        longint first = (2 * n - reach) / halves - 1;
-        longint last = (2 * n + reach) / halves;
+        int     reach = span * halves;
+        longint first_symbol = (2 * n - reach) / halves - 1;
+        longint last_symbol = (2 * n + reach) / halves;
         real    base_i = 0.0;
         real    base_q = 0.0;
         real    angle;
         real    gain;
-        draw_symbols(c, last);
-        for (longint k = first; k <= last; k++) begin
+        draw_symbols(c, last_symbol);
+        for (longint k = first_symbol; k <= last_symbol; k++) begin
           int  offset = int'(2 * n - k * halves);
-          int  slot = int'(k & (STREAM_HISTORY - 1));
+          int  slot = c * history + int'(k & (history - 1));
           real tap;
           if (offset < -reach || offset > reach) continue;
           tap = pulse[carriers[c].pulse_class][offset+reach];
-          base_i += tap * symbol_i[c][slot];
-          base_q += tap * symbol_q[c][slot];
+          base_i += tap * symbol_i[slot];
+          base_q += tap * symbol_q[slot];
         end
         angle = 2.0 * PI * turns[c];
         gain = carriers[c].level * carrier_gain[c];
@@ -312,181 +322,35 @@ class vl_stream;
         turns[c] += cycles[c];
         turns[c] -= $floor(turns[c]);
       end
-      out_i[index] = saturate16(round_real(total_gain * sum_i));
-      out_q[index] = saturate16(round_real(total_gain * sum_q));
+      block_i[index] = saturate16(round_real(total_gain * sum_i));
+      block_q[index] = saturate16(round_real(total_gain * sum_q));
     end
     produced += length;
   endfunction
-endclass
 
-// ----------------------------------------------------------------------------
-// Endless modulator
-// ----------------------------------------------------------------------------
-// Draws fresh symbols for as long as samples are asked for, so that no stretch
-// of the stream repeats. Samples are made one block at a time and kept until
-// the source has passed them. The level is fixed by the first block.
-class vl_symbol_stream;
-  vl_carrier carriers[$];
-  vl_rng     rng;
-  real       pulse[NUM_CLASSES][];
-  real       symbol_i[][$];
-  real       symbol_q[][$];
-  int        symbol_first[];
-  real       carrier_gain[];
-  real       phase0[];
-  real       gain;
-  real       scale = 1.0;
-  int        block = 8192;
-  int        first;
-  shortint   out_i[];
-  shortint   out_q[];
-  real       peak;
-  int        span;
-
-  function new(vl_rng rng, vl_carrier carriers[$], real rms, int span = RRC_SPAN);
-    real power = 0.0;
-    real sum_i[];
-    real sum_q[];
-    this.rng = rng;
-    this.carriers = carriers;
-    this.span = span;
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      int halves = halves_per_symbol(k);
-      int reach = span * halves;
-      pulse[k] = new[2 * reach + 1];
-      for (int d = -reach; d <= reach; d++) pulse[k][d+reach] = rrc_value(real'(d) / real'(halves));
+  // Sample number position of the stream, made on demand. Positions only
+  // move forward, past the last block one block at a time.
+  function bit [31:0] sample(int position);
+    while (position >= first + out_i.size()) begin
+      first += out_i.size();
+      next_block(block, out_i, out_q);
     end
-    symbol_i = new[carriers.size()];
-    symbol_q = new[carriers.size()];
-    symbol_first = new[carriers.size()];
-    carrier_gain = new[carriers.size()];
-    phase0 = new[carriers.size()];
-    foreach (carriers[c]) begin
-      symbol_first[c] = 0;
-      carrier_gain[c] = 1.0;
-      phase0[c] = rng.uniform();
-    end
-
-    // level from the first block: each carrier to its own level, then the sum to rms
-    foreach (carriers[c]) begin
-      real carrier_power = 0.0;
-      make_carrier(c, 0, block, sum_i, sum_q, 1'b1);
-      foreach (sum_i[n]) carrier_power += sum_i[n] ** 2 + sum_q[n] ** 2;
-      carrier_gain[c] = carriers[c].level / $sqrt(carrier_power / real'(block) + 1.0e-30);
-    end
-    mix(0, block, sum_i, sum_q);
-    foreach (sum_i[n]) power += sum_i[n] ** 2 + sum_q[n] ** 2;
-    gain = rms * 32768.0 / $sqrt(power / real'(block) + 1.0e-30);
-    first = 0;
-    quantize(sum_i, sum_q);
-    peak = block_peak(STREAM_PEAK_PROBABILITY);
+    if (position < first) return '0;
+    return {out_q[position-first], out_i[position-first]};
   endfunction
 
-  function void symbol(bit qam16, output real re, output real im);
-    if (qam16) begin
-      re = real'(2 * rng.below(4) - 3) / $sqrt(10.0);
-      im = real'(2 * rng.below(4) - 3) / $sqrt(10.0);
-    end else begin
-      re = (rng.below(2) != 0 ? 1.0 : -1.0) / $sqrt(2.0);
-      im = (rng.below(2) != 0 ? 1.0 : -1.0) / $sqrt(2.0);
-    end
-  endfunction
-
-  // Carrier c over samples start .. start+length-1, symbol k centred on half
-  // sample (k - span) * halves. Symbols behind the block are dropped.
-  function void make_carrier(int c, int start, int length, ref real out_re[], ref real out_im[],
-                             input bit keep);
-    int  pulse_class = carriers[c].pulse_class;
-    int  halves = halves_per_symbol(pulse_class);
-    int  reach = span * halves;
-    int  last_symbol = (2 * (start + length)) / halves + 2 * span + 2;
-    real cycles = real'($signed(freq_word(carriers[c].mhz))) / 4294967296.0;
-    out_re = new[length];
-    out_im = new[length];
-    while (symbol_first[c] + symbol_i[c].size() <= last_symbol) begin
-      real re;
-      real im;
-      symbol(carriers[c].qam16, re, im);
-      symbol_i[c].push_back(re);
-      symbol_q[c].push_back(im);
-    end
-
-    for (int n = 0; n < length; n++) begin
-      int  sample = start + n;
-      int  nearest = (2 * sample) / halves + span;
-      real base_i = 0.0;
-      real base_q = 0.0;
-      real turns = phase0[c] + cycles * real'(sample);
-      real angle = 2.0 * PI * (turns - $floor(turns));
-      for (int k = nearest - span - 1; k <= nearest + span + 1; k++) begin
-        int offset = 2 * sample - (k - span) * halves;
-        if (k < symbol_first[c] || offset < -reach || offset > reach) continue;
-        base_i += pulse[pulse_class][offset+reach] * symbol_i[c][k-symbol_first[c]];
-        base_q += pulse[pulse_class][offset+reach] * symbol_q[c][k-symbol_first[c]];
-      end
-      out_re[n] = carrier_gain[c] * (base_i * $cos(angle) - base_q * $sin(angle));
-      out_im[n] = carrier_gain[c] * (base_i * $sin(angle) + base_q * $cos(angle));
-    end
-
-    if (!keep) begin
-      int oldest = (2 * (start + length)) / halves - 2;
-      while (symbol_first[c] < oldest && symbol_i[c].size() > 0) begin
-        void'(symbol_i[c].pop_front());
-        void'(symbol_q[c].pop_front());
-        symbol_first[c]++;
-      end
-    end
-  endfunction
-
-  function void mix(int start, int length, ref real sum_i[], ref real sum_q[]);
-    real part_i[];
-    real part_q[];
-    sum_i = new[length];
-    sum_q = new[length];
-    foreach (sum_i[n]) begin
-      sum_i[n] = 0.0;
-      sum_q[n] = 0.0;
-    end
-    foreach (carriers[c]) begin
-      make_carrier(c, start, length, part_i, part_q, 1'b0);
-      foreach (sum_i[n]) begin
-        sum_i[n] += part_i[n];
-        sum_q[n] += part_q[n];
-      end
-    end
-  endfunction
-
-  function void quantize(ref real sum_i[], ref real sum_q[]);
-    out_i = new[sum_i.size()];
-    out_q = new[sum_i.size()];
-    foreach (sum_i[n]) begin
-      out_i[n] = saturate16(round_real(scale * gain * sum_i[n]));
-      out_q[n] = saturate16(round_real(scale * gain * sum_q[n]));
-    end
-  endfunction
-
-  function real block_peak(real probability);
-    real magnitude[] = new[out_i.size()];
+  // Magnitude exceeded with the given probability in the first block, which
+  // is made here if no sample has been asked for yet
+  function real first_block_peak(real probability);
+    real magnitude[];
     int  rank;
+    if (produced == 0) void'(sample(0));
+    if (first != 0) return 0.0;
+    magnitude = new[out_i.size()];
     foreach (magnitude[n])
       magnitude[n] = $sqrt(real'(out_i[n]) ** 2 + real'(out_q[n]) ** 2) / 32768.0;
     magnitude.rsort();
     rank = int'($floor(probability * real'(out_i.size())));
     return magnitude[rank];
-  endfunction
-
-  // Sample number position of the stream, made on demand. Positions only
-  // move forward, one block at a time.
-  function bit [31:0] sample(int position);
-    while (position >= first + out_i.size()) begin
-      real sum_i[];
-      real sum_q[];
-      int  start = first + out_i.size();
-      mix(start, block, sum_i, sum_q);
-      first = start;
-      quantize(sum_i, sum_q);
-    end
-    if (position < first) return '0;
-    return {out_q[position-first], out_i[position-first]};
   endfunction
 endclass
