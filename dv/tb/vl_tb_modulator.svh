@@ -276,14 +276,20 @@ class vl_stream;
     end
   endfunction
 
+  // The slot goes through a local, because an index holding a queue element
+  // stops the Verilator build
   function void draw_symbols(int c, longint last);
-    real re;
-    real im;
+    real    re;
+    real    im;
+    longint next;
+    int     slot;
     while (next_symbol[c] <= last) begin
+      next = next_symbol[c];
+      slot = c * history + int'(next & longint'(history - 1));
       symbol(carriers[c].qam16, re, im);
-      symbol_i[c*history+int'(next_symbol[c]&(history-1))] = re;
-      symbol_q[c*history+int'(next_symbol[c]&(history-1))] = im;
-      next_symbol[c]++;
+      symbol_i[slot] = re;
+      symbol_q[slot] = im;
+      next_symbol[c] = next + 1;
     end
   endfunction
 
