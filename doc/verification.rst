@@ -503,6 +503,36 @@ Test                Stimulus and checks
                     restart must begin with a Gram capture. The last iteration is judged,
                     its evaluation capture is a check point, and its candidate is checked
                     against the identity set with ``h`` 0.
+``adapt_release``   CFR on the four carriers, ``CAPTURE_INTERVAL`` 4 and an ``adc_valid``
+                    gap in the reference capture, so that the hold is released for three
+                    frame starts before the retry. Run three times: budgets of 1 % and
+                    ``THR_STEP`` 32 (a threshold raise is waiting), budgets of 20 % (a
+                    weight update is waiting), and the controller off with a commit that
+                    moves carrier 0 by 1.5 MHz right after the rejection. The first change
+                    of ``CFR_EFF`` after the rejection must fall at a frame start after it
+                    and before the retry's frame start, which must be four frames after the
+                    rejected one. A raise moves the threshold by exactly ``THR_STEP``, an
+                    update moves a weight and keeps the threshold, and a commit sets
+                    ``COMMIT_DONE`` and ``ACT_FREQ``, leaves ``RESTORE`` and restarts with a
+                    Gram capture no earlier than ``FREEZE_FRAMES`` after the swap. The pulse
+                    bank in force flips, ``CFR_EFF`` stays constant through the next pair,
+                    and that pair is judged on the rule (``adapt_release_raise``,
+                    ``adapt_release_weight``, ``adapt_release_commit``).
+``adapt_delay``     One 4.8 Msym/s carrier at 0 MHz, whose flat correlation peak can put
+                    ``l*`` inside the lag range while the plant delays beyond it.
+                    ``PLANT_DELAY`` 98 or 97 (delay 32.4 or 33.4) and then 163 or 164 (delay
+                    -32.6 or -33.6), with a new stimulus for each try, up to 24 tries per
+                    side, ``STEP_ONLY``. Every rejection must be CORR with reason 5. The
+                    accepted capture at each side must read ``ADP_DELAY`` 0x1FFF or 0xE000
+                    (8191/256 or -8192/256) and reason 0, and its aligned memory must equal
+                    the cubic interpolation of the raw memory at that delay within 2 LSB, with
+                    every tap inside the recorded samples. The step is a check point.
+``adapt_solve``     A white real stream of two amplitudes (0.35 and 0.12 of full scale), so
+                    that the seven orders of each tap span two columns, an integer plant
+                    latency of 130.0 and ``LAMBDA`` written as zero (floor 2^-9). One
+                    ``STEP_ONLY`` step. ``SOLVE_FAIL`` must stay zero and clear, because
+                    every pivot of the regularized system is at least ``lambda``, and the
+                    step is a check point.
 ``irq_sources``     Every ``STATUS`` bit that traffic can set, in turn: ``UNDERFLOW``,
                     ``LIM_CLIP``, ``COMMIT_DONE``, ``UNSERVED`` (peak clusters),
                     ``THR_RAISED`` (budgets of 1 %), ``SILENT`` (a carrier at 50 MHz),
@@ -625,8 +655,8 @@ Test                 Stimulus and checks
 ``fsc_update_once``  Four carriers, frames of 8,192 and ``WEIGHT_STEP`` 16. At least four
                      updates, each judged by a frame measured entirely under the one before.
                      The update period is not assumed, only its bounds.
-``fsc_build``        Short run with as many carriers as the build has, on builds of 1, 2, 5
-                     and 8 carriers (``fsc_car1`` to ``fsc_car8``).
+``fsc_build``        Short run with as many carriers as the build has, on a build of every
+                     count from 1 to 8 carriers (``fsc_car1`` to ``fsc_car8``).
 ``fsc_papr``         The CFR targets on eight carriers of classes 1 and 2 at rms 0.15, budgets
                      3 % to 8 %. The controller runs for 200,000 slots, then 196,608 slots are
                      measured: ``ccdf7_z`` at most 2, ``cfr_oob`` at most -60 dBc, and for every
@@ -641,7 +671,11 @@ The target run ``fsc_papr_long`` of ``dv/cases/targets.txt`` measures
 
 The Newton engine also has a testbench of its own (``dv/unit/vl_nwt_tb.sv``,
 run by ``make test-unit``), because a failed solve cannot be reached from the
-top: a capture whose Gram matrix could fail is rejected for its gain first.
+top. Every pivot of the regularized system is at least ``lambda`` in exact
+arithmetic, far above the binary32 rounding error, and a Gram matrix whose
+diagonal is all zero needs a zero input over the correlation range, which is
+rejected for its correlation first. ``adapt_solve`` tries the most singular
+Gram matrix an accepted capture gives.
 The testbench drives the engine from a behavioral capture memory. Its cases
 are listed below.
 
@@ -763,6 +797,12 @@ step halvings at the cap                    ``adapt_halve``
 reset in capture, alignment, Gram build,    ``reset_adapt``
 solve, candidate write, evaluation pair
 adaptation from scratch after a reset       ``reset_adapt``
+reference capture rejected for a gap        ``adapt_gap``, ``adapt_release``
+CFR change inside the released interval:    ``adapt_release``
+raise, weight, commit
+delay at its upper limit and at its lower   ``adapt_delay``
+limit
+step on a rank-deficient Gram matrix        ``adapt_solve``
 stream transfer, underflow, gap run          ``vl_axis_chk`` cover properties
 APB read, write, errors, strobes, no idle    ``vl_apb_chk`` cover properties
 ==========================================  ===================================================
@@ -777,9 +817,10 @@ solve of the equilibrated system fails only for pivots below ``lambda/4``,
 which the floor of ``lambda`` prevents. Only ``COMMIT_DONE`` is set at a
 specified edge, so the other collisions of a clear with a set are reached only
 while their event repeats in every slot, where a later set would hide a lost
-one. Whether the fair-share controller moves
-the CFR state while the hold is released depends on its measurement, so that
-case is a cover point and not a check.
+one. In ``adapt_gap`` a CFR change while the hold is released depends on the
+controller's measurement and is only a cover point. ``adapt_release`` sets the
+capture interval and budgets so that a change must fall in that interval, and
+checks it.
 
 6. Running
 ==========

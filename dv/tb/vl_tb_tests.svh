@@ -1467,6 +1467,7 @@ class vl_tests extends vl_env;
   `include "vl_tb_ctrl_tests.svh"
   `include "vl_tb_adapt_tests.svh"
   `include "vl_tb_fsc_tests.svh"
+  `include "vl_tb_case_tests.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1519,6 +1520,9 @@ class vl_tests extends vl_env;
       "adapt_narrow": test_adapt_narrow();
       "adapt_restore": test_adapt_restore();
       "adapt_collide": test_adapt_collide();
+      "adapt_release": test_adapt_release();
+      "adapt_delay": test_adapt_delay();
+      "adapt_solve": test_adapt_solve();
       default:       end_test({"unknown test ", test_name});
     endcase
   endtask

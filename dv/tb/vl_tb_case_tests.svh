@@ -1,0 +1,508 @@
+// ============================================================================
+// vl_tb_case_tests.svh : hold release, delay limits and solve cases
+// ============================================================================
+
+  // ==========================================================================
+  // Cases: constants
+  // ==========================================================================
+  localparam int  RELEASE_INTERVAL     = 4;       // CAPTURE_INTERVAL, frames
+  localparam int  RELEASE_SMALL_BUDGET = 655;     // 1 %, so that every carrier is over budget
+  localparam int  RELEASE_LARGE_BUDGET = 13107;   // 20 %, so that none is
+  localparam int  RELEASE_THR_STEP     = 32;
+  localparam real RELEASE_RETUNE_MHZ   = 1.5;     // move of carrier 0 by the commit
+  localparam int  RELEASE_MARGIN       = 8;       // edges between a poll and a frame start
+  localparam int  STATE_UPDATE_FLAG    = 10;      // STATE.UPDATE_PEND
+  localparam int  RELEASE_GRAM_SLACK   = 64;      // engine state seen ahead of its frame start
+
+  localparam int  LIMIT_ATTEMPTS       = 24;      // stimuli tried for each limit
+  localparam int  LIMIT_UPPER_DELAY[2] = '{98, 97};     // d of 32.4 and 33.4
+  localparam int  LIMIT_LOWER_DELAY[2] = '{163, 164};   // d of -32.6 and -33.6
+  localparam int  LIMIT_UPPER_WORD     = 8191;    // 8191/256, Q8.8
+  localparam int  LIMIT_LOWER_WORD     = -8192;   // -8192/256
+  localparam int  LIMIT_Y_TOLERANCE    = 2;       // LSB, aligned y against the cubic
+  localparam int  CAP_NOMINAL_LAG      = 40;      // raw index of the nominal partner
+
+  // Two amplitudes of a real symbol stream make every order of one tap a
+  // combination of two columns, the most singular Gram matrix a capture that
+  // aligns can give. The integer latency keeps the white stream's alignment
+  // exact, and the amplifier is driven lightly so that its gain stays near one.
+  localparam real SOLVE_HIGH           = 0.35;
+  localparam real SOLVE_LOW            = 0.12;
+  localparam real SOLVE_LATENCY        = 130.0;
+  localparam real SOLVE_DRIVE_PEAK     = 0.7;     // compression point, well above both levels
+
+  // ==========================================================================
+  // adapt_release: CFR changes while a rejected reference capture has
+  // released the hold
+  // ==========================================================================
+  int release_gap_frame;
+
+  // An adc_valid gap in the reference capture of the current frame, placed
+  // only while that capture is seen running
+  task release_reject_reference();
+    int frame_length = 1 << frame_log2;
+    int rejects;
+    int count;
+    int first;
+    int deadline;
+    wait_engine(ENGINE_REFERENCE, 2 * ITERATION_TIMEOUT, "adapt_release reference capture");
+    read_count(CNT_REJ_GAP, rejects);
+    count = rejects;
+    deadline = edge_now() + ITERATION_TIMEOUT;
+    while (count == rejects && engine == ENGINE_REFERENCE && edge_now() < deadline &&
+           error_count == 0) begin
+      first = (edge_now() / frame_length) * frame_length + CAP_FRAME_LEAD + CAP_ACT_TO_DAC -
+              CAP_RAW_LEAD + plant_delay + DISTURB_RAW;
+      if (first < edge_now() + 2 * STATE_POLL) first += frame_length;
+      run_until(first - 2 * STATE_POLL);
+      poll_state();
+      if (engine == ENGINE_REFERENCE) begin
+        plant.receiver.gap_from = first;
+        plant.receiver.gap_to = first + DISTURB_SLOTS;
+        release_gap_frame = (first / frame_length) * frame_length;
+      end
+      run_until(first + cap_depth);
+      poll_state();
+      read_count(CNT_REJ_GAP, count);
+    end
+    if (count != rejects + 1) begin
+      end_test($sformatf("REJ_GAP %0d after a gap in a reference capture, expected %0d", count,
+                         rejects + 1));
+      return;
+    end
+    if (state_word[STATE_TRIAL]) tb_error("trial swapped in after a rejected reference capture");
+  endtask
+
+  task read_weights(output int weight[MAX_CARRIERS]);
+    bit [31:0] value;
+    for (int c = 0; c < MAX_CARRIERS; c++) begin
+      weight[c] = 0;
+      if (c >= num_carriers) continue;
+      reg_read(carrier_addr(c, CAR_WEIGHT), value);
+      weight[c] = int'(value[15:0]);
+    end
+  endtask
+
+  task test_adapt_release();
+    string     what = "raise";
+    int        frame_length;
+    int        budget;
+    int        carriers;
+    int        rejected_edge;
+    int        retry_edge = -1;
+    int        retry_frame;
+    int        change_frame = -1;
+    int        changes = 0;
+    int        previous_edge;
+    int        commit_edge = -1;
+    int        gram_edge = -1;
+    int        restores;
+    int        weight_before[MAX_CARRIERS];
+    int        weight_after[MAX_CARRIERS];
+    bit [22:0] previous_eff;
+    bit [22:0] eff_before;
+    bit [22:0] eff_after;
+    bit        pending;
+    vl_carrier setting[$];
+    vl_carrier moved;
+    void'($value$plusargs("RELEASE=%s", what));
+    if (what != "raise" && what != "weight" && what != "commit") begin
+      end_test({"unknown +RELEASE=", what});
+      return;
+    end
+    count_restores = 1'b1;
+    adapt_setup(ADAPT_SLOTS, 4000000);
+    frame_length = 1 << frame_log2;
+    carriers = (num_carriers < modulator.carriers.size()) ? num_carriers :
+               modulator.carriers.size();
+    run_until(1000);
+
+    // CFR on the four carriers, controller on except for the commit case
+    budget = (what == "raise") ? RELEASE_SMALL_BUDGET : RELEASE_LARGE_BUDGET;
+    cfr_cfg = {12'h0, 4'(GAP_CFR_WINDOW), 16'(GAP_CFR_THRESH)};
+    reg_write(REG_CFR_CFG, cfr_cfg);
+    if (what == "commit") reg_write(REG_FSC_CFG, FSC_CFG_RESET & ~(32'h1 << FSC_EN));
+    reg_write(REG_FSC_THR, {16'h7FFF, 16'(RELEASE_THR_STEP)});
+    reg_write(REG_ADP_SCHED, {8'h0, 8'h04, 8'h02, 8'(RELEASE_INTERVAL)});
+    write_ctrl_bit(CTRL_CFR_EN, 1'b1);
+    for (int c = 0; c < carriers; c++) begin
+      vl_carrier copy = new(modulator.carriers[c].mhz, modulator.carriers[c].pulse_class,
+                            modulator.carriers[c].qam16, budget);
+      setting.push_back(copy);
+      write_carrier(c, copy, 1'b1);
+    end
+    reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
+    monitor.exact_close(master.done_edge - PULSE_REACH);
+    commit_pending = 1'b1;
+    poll_state();
+    while (state_word[STATE_COMMIT_PEND] && error_count == 0) poll_for(STATE_POLL * 8);
+    commit_pending = 1'b0;
+    pulse_bank = 1 - pulse_bank;
+    pulse_valid = 1'b1;
+    watch_cfr = 1'b1;
+
+    // reference capture rejected, then the interval up to the retry
+    adapt_enable(1'b1);
+    release_reject_reference();
+    if (error_count != 0) return;
+    rejected_edge = master.done_edge;
+    read_outcome();
+    read_count(CNT_RESTORE, restores);
+    read_weights(weight_before);
+    poll_state();
+    pending = state_word[STATE_UPDATE_FLAG];
+    eff_before = cfr_in_force;
+    previous_eff = cfr_in_force;
+    previous_edge = master.done_edge;
+    cover_hit("reference capture rejected for a gap");
+    figure("release", $sformatf("reference capture of frame %0d rejected by edge %0d, UPDATE_PEND %0d",
+                                release_gap_frame, rejected_edge, pending));
+
+    if (what == "commit") begin
+      moved = new(setting[0].mhz + RELEASE_RETUNE_MHZ, setting[0].pulse_class, setting[0].qam16,
+                  setting[0].budget);
+      write_carrier(0, moved, 1'b1);
+      mode_change_edge = edge_now();
+      reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
+      commit_edge = master.done_edge;
+      commit_pending = 1'b1;
+    end
+
+    // Polls until the retry of the reference capture, or for the commit case
+    // until the first capture after the freeze
+    while (error_count == 0 &&
+           edge_now() < rejected_edge + (RELEASE_INTERVAL + 8) * frame_length) begin
+      run_slots(STATE_POLL);
+      poll_state();
+      if (cfr_in_force != previous_eff) begin
+        int frame = ((master.done_edge + RELEASE_MARGIN) / frame_length) * frame_length;
+        changes++;
+        if (frame <= previous_edge - RELEASE_MARGIN)
+          tb_error($sformatf("CFR_EFF changed from %06x to %06x between edges %0d and %0d, with no frame start between",
+                             previous_eff, cfr_in_force, previous_edge, master.done_edge));
+        if (change_frame < 0) begin
+          change_frame = frame;
+          eff_after = cfr_in_force;
+          read_weights(weight_after);
+        end
+        figure($sformatf("cfr_change%0d", changes), $sformatf(
+               "CFR_EFF %06x to %06x at frame start %0d, engine %0d", previous_eff, cfr_in_force,
+               frame, engine));
+      end
+      previous_eff = cfr_in_force;
+      previous_edge = master.done_edge;
+      if (commit_pending && !state_word[STATE_COMMIT_PEND]) begin
+        commit_pending = 1'b0;
+        pulse_bank = 1 - pulse_bank;
+      end
+      if (what != "commit" && engine == ENGINE_REFERENCE) begin
+        retry_edge = engine_entry_edge;
+        break;
+      end
+      if (what == "commit" && engine == ENGINE_REFERENCE)
+        tb_error($sformatf("edge %0d: reference capture retried after a carrier commit",
+                           master.done_edge));
+      if (what == "commit" && engine == ENGINE_CAPTURE) begin
+        gram_edge = engine_entry_edge;
+        break;
+      end
+    end
+    if (error_count != 0) return;
+
+    // the change against the released interval
+    if (change_frame < 0) begin
+      tb_error($sformatf("no CFR change between the rejection at edge %0d and edge %0d",
+                         rejected_edge, edge_now()));
+      return;
+    end
+    if (what == "commit") retry_frame = release_gap_frame + RELEASE_INTERVAL * frame_length;
+    else begin
+      if (retry_edge < 0) begin
+        tb_error("reference capture not retried");
+        return;
+      end
+      retry_frame = ((retry_edge + frame_length / 2) / frame_length) * frame_length;
+      if (retry_frame != release_gap_frame + RELEASE_INTERVAL * frame_length)
+        tb_error($sformatf("reference capture retried at frame start %0d, %0d frames after the rejected one, CAPTURE_INTERVAL %0d",
+                           retry_frame, (retry_frame - release_gap_frame) / frame_length,
+                           RELEASE_INTERVAL));
+    end
+    figure("released", $sformatf("rejection by edge %0d, retry frame start %0d, change at %0d",
+                                 rejected_edge, retry_frame, change_frame));
+    if (change_frame <= rejected_edge - RELEASE_MARGIN || change_frame >= retry_frame)
+      tb_error($sformatf("CFR change at frame start %0d, outside the released interval from edge %0d to frame start %0d",
+                         change_frame, rejected_edge, retry_frame));
+    else cover_hit({"CFR change inside the released interval: ", what});
+
+    // the first change is the one the case asks for
+    case (what)
+      "raise": begin
+        if (int'(eff_after[15:0]) != int'(eff_before[15:0]) + RELEASE_THR_STEP)
+          tb_error($sformatf("threshold in force %0d after %0d, expected a raise by %0d",
+                             eff_after[15:0], eff_before[15:0], RELEASE_THR_STEP));
+        for (int c = 0; c < carriers; c++)
+          if (weight_after[c] != weight_before[c])
+            tb_error($sformatf("WEIGHT %0d moved from %0d to %0d across a threshold raise", c,
+                               weight_before[c], weight_after[c]));
+      end
+      "weight": begin
+        bit moved_weight = 1'b0;
+        if (eff_after[15:0] != eff_before[15:0])
+          tb_error($sformatf("threshold in force moved from %0d to %0d across a weight update",
+                             eff_before[15:0], eff_after[15:0]));
+        for (int c = 0; c < carriers; c++)
+          if (weight_after[c] != weight_before[c]) moved_weight = 1'b1;
+        if (!moved_weight) tb_error("no WEIGHT moved across the weight update");
+      end
+      default: begin
+        bit [31:0] value;
+        expect_status(ST_COMMIT_DONE, 1'b1, "COMMIT_DONE");
+        reg_read(carrier_addr(0, CAR_ACT_FREQ), value);
+        if (value != freq_word(moved.mhz))
+          tb_error($sformatf("ACT_FREQ of carrier 0 is %08x after the commit, expected %08x",
+                             value, freq_word(moved.mhz)));
+        if (gram_edge < 0) tb_error("no Gram capture after the freeze");
+        else if (gram_edge + RELEASE_GRAM_SLACK < change_frame + 2 * frame_length)
+          tb_error($sformatf("Gram capture at edge %0d, before FREEZE_FRAMES after the swap at %0d",
+                             gram_edge, change_frame));
+        expect_count(CNT_RESTORE, restores, "RESTORE with no trial active at the commit");
+      end
+    endcase
+    if (eff_after[21] == eff_before[21])
+      tb_error($sformatf("pulse bank in force still %0d after the change", eff_after[21]));
+
+    // the retried pair, or the next iteration after a commit, is judged on the rule
+    wait_outcomes(1, 3 * ITERATION_TIMEOUT, "adapt_release judgement");
+    if (engine_entries[ENGINE_EVALUATE] == 0) tb_error("no evaluation capture after the release");
+    if (judged_pairs == 0) tb_error("no pair judged on the rule after the release");
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_release stop");
+  endtask
+
+  // ==========================================================================
+  // adapt_delay: the delay estimate at both ends of its range
+  // ==========================================================================
+  // The flat correlation peak of one narrow carrier can put l* inside the lag
+  // range while the plant delays beyond it, and the fitted steps then carry d
+  // to its saturation. Stimuli are drawn until a capture at each limit is
+  // accepted. Every rejection must be for the correlation.
+  task limit_capture(int side, int attempt, output bit accepted);
+    int        iter_before;
+    int        iter;
+    int        corr_before;
+    int        corr;
+    int        other_before;
+    int        other;
+    int        value;
+    int        deadline;
+    bit [31:0] stat;
+    accepted = 1'b0;
+    read_count(CNT_ITER, iter_before);
+    read_count(CNT_REJ_CORR, corr_before);
+    other_before = 0;
+    for (int index = CNT_REJ_CLIP; index <= CNT_REJ_GAIN; index++) begin
+      read_count(index, value);
+      if (index != CNT_REJ_CORR) other_before += value;
+    end
+    adapt_enable(1'b0, 1'b1);
+    deadline = edge_now() + ITERATION_TIMEOUT;
+    iter = iter_before;
+    corr = corr_before;
+    while (iter == iter_before && corr == corr_before && edge_now() < deadline &&
+           error_count == 0) begin
+      poll_for(STATE_POLL * 16);
+      read_count(CNT_ITER, iter);
+      read_count(CNT_REJ_CORR, corr);
+    end
+    other = 0;
+    for (int index = CNT_REJ_CLIP; index <= CNT_REJ_GAIN; index++) begin
+      read_count(index, value);
+      if (index != CNT_REJ_CORR) other += value;
+    end
+    if (other != other_before)
+      tb_error($sformatf("capture at PLANT_DELAY %0d rejected for a reason other than CORR",
+                         plant_delay));
+    if (iter == iter_before && corr == corr_before) begin
+      end_test($sformatf("no step and no rejection at PLANT_DELAY %0d", plant_delay));
+      return;
+    end
+    if (corr != corr_before) begin
+      reg_read(REG_ADP_STAT, stat);
+      if (stat[STAT_REASON+:4] != REASON_CORR)
+        tb_error($sformatf("ADP_STAT reason %0d after a CORR rejection", stat[STAT_REASON+:4]));
+      figure($sformatf("limit%0d_attempt%0d", side, attempt),
+             $sformatf("PLANT_DELAY %0d, rejected for the correlation", plant_delay));
+      adapt_disable();
+      wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_delay stop");
+      return;
+    end
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_delay step");
+    accepted = 1'b1;
+  endtask
+
+  // Aligned y against the cubic of section 7.2 worked from the raw memory at
+  // the reported d, in real arithmetic
+  function int aligned_error(int delay_word, output int worst_index);
+    real d = real'(delay_word) / real'(DELAY_ONE);
+    int  i0 = int'($floor(d));
+    real mu = d - real'(i0);
+    real h[4];
+    int  worst = 0;
+    h[0] = -mu * (mu - 1.0) * (mu - 2.0) / 6.0;
+    h[1] = (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0;
+    h[2] = -(mu + 1.0) * mu * (mu - 2.0) / 2.0;
+    h[3] = (mu + 1.0) * mu * (mu - 1.0) / 6.0;
+    worst_index = -1;
+    foreach (capture_y[n]) begin
+      real sum_re = 0.0;
+      real sum_im = 0.0;
+      int  error_re;
+      int  error_im;
+      for (int k = -1; k <= 2; k++) begin
+        int index = n + CAP_NOMINAL_LAG + i0 + k;
+        if (index < 0 || index >= capture_raw.size()) return 65536;
+        sum_re += h[k+1] * real'(shortint'(capture_raw[index][15:0]));
+        sum_im += h[k+1] * real'(shortint'(capture_raw[index][31:16]));
+      end
+      error_re = int'(shortint'(capture_y[n][15:0])) - int'(saturate16(round_real(4.0 * sum_re)));
+      error_im = int'(shortint'(capture_y[n][31:16])) - int'(saturate16(round_real(4.0 * sum_im)));
+      if (error_re < 0) error_re = -error_re;
+      if (error_im < 0) error_im = -error_im;
+      if (error_re > worst || error_im > worst) begin
+        worst = (error_re > error_im) ? error_re : error_im;
+        worst_index = n;
+      end
+    end
+    return worst;
+  endfunction
+
+  // Reads for the model's step check and the checks at the limit. The plant
+  // delays beyond the range, so the delay check of the other tests does not
+  // apply.
+  task limit_checkpoint(int side);
+    bit [31:0] value;
+    bit [31:0] ginv;
+    bit [31:0] delay;
+    bit [31:0] stat;
+    int        size = cap_depth + CAP_HISTORY;
+    int        expected = (side == 0) ? LIMIT_UPPER_WORD : LIMIT_LOWER_WORD;
+    int        worst;
+    int        worst_index;
+    real       gi_re;
+    real       gi_im;
+    poll_state();
+    reg_read(REG_ADP_STAT, stat);
+    reg_read(REG_ADP_GINV, ginv);
+    reg_read(REG_ADP_DELAY, delay);
+    read_capture(CAP_MEM_U, size, capture_u);
+    read_capture(CAP_MEM_ALIGNED, size, capture_y);
+    read_capture(CAP_MEM_RAW, cap_depth + CAP_RAW_EXTRA, capture_raw);
+    read_step();
+    read_bank(0);
+    read_bank(1);
+    reg_read(REG_STATE, value);
+    note_state(value, master.done_edge);
+    run_slots(2);
+    trace_record($sformatf("N %0d step", edge_now()));
+    check_candidate(int'(value[STATE_COEF_COMMIT]), int'(stat[STAT_HALVINGS+:4]));
+
+    figure($sformatf("limit%0d", side), $sformatf("ADP_DELAY %04x (%0.4f), plant %0.1f samples",
+                                                  delay[15:0], real'(shortint'(delay[15:0])) /
+                                                  real'(DELAY_ONE), plant.receiver.latency -
+                                                  real'(plant_delay)));
+    if (delay[31:16] != 16'h0) tb_error($sformatf("ADP_DELAY unused bits %04x", delay[31:16]));
+    if (int'(shortint'(delay[15:0])) != expected)
+      tb_error($sformatf("ADP_DELAY %0d/256 with the plant beyond the range, expected %0d/256",
+                         shortint'(delay[15:0]), expected));
+    gi_re = real'(shortint'(ginv[15:0])) / real'(GINV_ONE);
+    gi_im = real'(shortint'(ginv[31:16])) / real'(GINV_ONE);
+    if (gi_re == 0.0 && gi_im == 0.0) tb_error("ADP_GINV is zero");
+
+    worst = aligned_error(int'(shortint'(delay[15:0])), worst_index);
+    figure($sformatf("limit%0d_aligned", side),
+           $sformatf("largest error of aligned y %0d LSB at index %0d", worst, worst_index));
+    if (worst > LIMIT_Y_TOLERANCE)
+      tb_error($sformatf("aligned y differs by %0d LSB from the cubic at d %0d/256 (index %0d)",
+                         worst, shortint'(delay[15:0]), worst_index));
+  endtask
+
+  task test_adapt_delay();
+    shortint stream_i[];
+    shortint stream_q[];
+    bit      accepted;
+    int      attempts[2];
+    adapt_setup(ADAPT_SLOTS, 12000000, 0.0, PLANT_LATENCY, 1'b1);
+    run_until(1000);
+    for (int side = 0; side < 2 && error_count == 0; side++) begin
+      accepted = 1'b0;
+      for (int attempt = 0; attempt < LIMIT_ATTEMPTS && !accepted && error_count == 0;
+           attempt++) begin
+        if (attempt > 0 || side > 0) begin
+          band_stimulus(modulator.carriers, stimulus_rng, STIMULUS_LENGTH, ADAPT_RMS, stream_i,
+                        stream_q);
+          source.load(stream_i, stream_q);
+        end
+        plant_delay = (side == 0) ? LIMIT_UPPER_DELAY[attempt%2] : LIMIT_LOWER_DELAY[attempt%2];
+        reg_write(REG_CAP_CFG, 32'(plant_delay));
+        run_slots(1 << frame_log2);
+        limit_capture(side, attempt, accepted);
+        attempts[side] = attempt + 1;
+      end
+      if (error_count != 0) return;
+      if (!accepted) begin
+        tb_error($sformatf("no capture accepted in %0d stimuli with the plant beyond the %s limit",
+                           LIMIT_ATTEMPTS, (side == 0) ? "upper" : "lower"));
+        continue;
+      end
+      limit_checkpoint(side);
+      cover_hit((side == 0) ? "delay at its upper limit" : "delay at its lower limit");
+      adapt_disable();
+      wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_delay stop");
+    end
+    figure("limit_attempts", $sformatf("%0d stimuli for the upper limit, %0d for the lower",
+                                       attempts[0], attempts[1]));
+    expect_count(CNT_SOLVE_FAIL, 0, "SOLVE_FAIL");
+  endtask
+
+  // ==========================================================================
+  // adapt_solve: the solve on a rank-deficient Gram matrix
+  // ==========================================================================
+  // With LAMBDA at its floor every pivot of the regularized system is at
+  // least lambda, so the specification expects no failed solve here. The
+  // test tries the most singular Gram matrix an accepted capture gives.
+  task test_adapt_solve();
+    shortint stream_i[];
+    shortint stream_q[];
+    int      iter;
+    int      fails;
+    adapt_setup(ADAPT_SLOTS, 3000000, 0.0, SOLVE_LATENCY);
+    stream_i = new[STIMULUS_LENGTH];
+    stream_q = new[STIMULUS_LENGTH];
+    foreach (stream_i[n]) begin
+      real level = (stimulus_rng.below(2) != 0) ? SOLVE_HIGH : SOLVE_LOW;
+      if (stimulus_rng.below(2) != 0) level = -level;
+      stream_i[n] = saturate16(round_real(level * 32768.0));
+      stream_q[n] = 0;
+    end
+    source.load(stream_i, stream_q);
+    plant.set_peak_level(SOLVE_DRIVE_PEAK);
+    reg_write(REG_ADP_LAMBDA, 32'h0);
+    run_until(2 * (1 << frame_log2));
+
+    adapt_enable(1'b0, 1'b1);
+    wait_engine_left(ENGINE_IDLE, START_TIMEOUT, "adapt_solve step");
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_solve step");
+    read_count(CNT_ITER, iter);
+    read_count(CNT_SOLVE_FAIL, fails);
+    figure("solve", $sformatf("ITER %0d, SOLVE_FAIL %0d, LAMBDA 0 (floor 2^-9)", iter, fails));
+    if (fails != 0) begin
+      tb_error($sformatf("SOLVE_FAIL %0d with every pivot at least lambda", fails));
+      cover_hit("failed solve");
+    end
+    if (iter != 1) tb_error($sformatf("ITER %0d after one step", iter));
+    expect_status(ST_SOLVE_FAIL, 1'b0, "SOLVE_FAIL");
+    expect_status(ST_ITER_DONE, 1'b1, "ITER_DONE");
+    step_checkpoint("step");
+    cover_hit("step on a rank-deficient Gram matrix");
+    adapt_disable();
+  endtask
