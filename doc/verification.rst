@@ -511,7 +511,7 @@ Test                Stimulus and checks
                     moves carrier 0 by 1.5 MHz right after the rejection. The first change
                     of ``CFR_EFF`` after the rejection must fall at a frame start after it
                     and before the retry's frame start, which must be four frames after the
-                    rejected one. A raise moves the threshold by exactly ``THR_STEP``, an
+                    rejected one when no commit intervenes. A raise moves the threshold by exactly ``THR_STEP``, an
                     update moves a weight and keeps the threshold, and a commit sets
                     ``COMMIT_DONE`` and ``ACT_FREQ``, leaves ``RESTORE`` and restarts with a
                     Gram capture no earlier than ``FREEZE_FRAMES`` after the swap. The pulse
@@ -524,12 +524,13 @@ Test                Stimulus and checks
                     -32.6 or -33.6), with a new stimulus for each try, up to 24 tries per
                     side, ``STEP_ONLY``. Every rejection must be CORR with reason 5. The
                     accepted capture at each side must read ``ADP_DELAY`` 0x1FFF or 0xE000
-                    (8191/256 or -8192/256) and reason 0, and its aligned memory must equal
+                    (8191/256 or -8192/256), and its aligned memory must equal
                     the cubic interpolation of the raw memory at that delay within 2 LSB, with
                     every tap inside the recorded samples. The step is a check point.
 ``adapt_solve``     A white real stream of two amplitudes (0.35 and 0.12 of full scale), so
                     that the seven orders of each tap span two columns, an integer plant
-                    latency of 130.0 and ``LAMBDA`` written as zero (floor 2^-9). One
+                    latency of 130.0, the amplifier's 1 dB compression at 0.7 and ``LAMBDA``
+                    written as zero (floor 2^-9). One
                     ``STEP_ONLY`` step. ``SOLVE_FAIL`` must stay zero and clear, because
                     every pivot of the regularized system is at least ``lambda``, and the
                     step is a check point.
