@@ -94,7 +94,6 @@
     int        change_frame = -1;
     int        changes = 0;
     int        previous_edge;
-    int        commit_edge = -1;
     int        gram_edge = -1;
     int        restores;
     int        weight_before[MAX_CARRIERS];
@@ -164,7 +163,6 @@
       write_carrier(0, moved, 1'b1);
       mode_change_edge = edge_now();
       reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
-      commit_edge = master.done_edge;
       commit_pending = 1'b1;
     end
 
