@@ -696,7 +696,12 @@ one unit in the last place). The candidate is computed in binary32 as
 the committed set, ``F_k`` the fraction bits of the coefficient's order
 (section 6.2) and ``mu_eff = MU/32768 * 2^-h`` with ``h`` the number of
 rollbacks since the last acceptance (at most 8). ``MU``, ``LAMBDA`` and ``h``
-are sampled when the step starts. The candidate is written into a bank that
+are sampled when the step starts, and again when a kept step is written anew
+after a rollback (section 7.5). Such a write uses the step window as it
+stands and the committed set. The reset ``MU`` of 1.0 takes the whole step,
+because a half step leaves the weakly excited high-order directions short of
+their solution after eight iterations, and those directions decide the error
+once the amplifier is driven harder. The candidate is written into a bank that
 holds neither the committed set nor a trial, which clears that bank's
 host-loaded flag. A failed solve writes nothing.
 
@@ -738,7 +743,14 @@ repeated.
 
 An accepted trial becomes the committed set, ``h`` returns to 0, and its
 evaluation capture supplies the next Newton step. A rollback restores the
-committed set at a sample boundary and increments ``h``.
+committed set at a sample boundary and increments ``h``. With ``ADAPT_CONT``
+set, the iteration after a rollback keeps the step of the rolled back trial:
+steps 1 and 2 are replaced by a new candidate written from the step window
+with the new ``h`` (section 7.4), shown as state 6, and the iteration goes on
+at step 3. This keeps a rollback from costing a capture and a Gram build, so
+that an iteration stays within 250,000 cycles when every capture takes four
+interpolation passes. Every other start of an iteration (after an accepted
+trial, a failed solve, a ``STEP_ONLY`` step, or a stop) solves a new step.
 With ``ADAPT_CONT`` clear, the engine stops after one iteration and stays
 idle until ``ADAPT_EN`` is cleared and set again. With ``STEP_ONLY`` set, an
 iteration ends after step 2: the candidate stays in the free bank, no
@@ -816,7 +828,7 @@ Addr     Name          Access  Reset         Fields
 0x02C    FSC_CFG       RW      0x01000108    [7:0] WEIGHT_STEP (Q0.8), [8] FSC_EN,
                                              [31:16] SIGNAL_FLOOR
 0x030    FSC_THR       RW      0x7FFF0100    [15:0] THR_STEP, [31:16] THR_MAX
-0x040    ADP_CFG       RW      0x0CCD4000    [15:0] MU (Q1.15), [31:16] MARGIN (Q0.16)
+0x040    ADP_CFG       RW      0x0CCD8000    [15:0] MU (Q1.15), [31:16] MARGIN (Q0.16)
 0x044    ADP_LAMBDA    RW      0x00008000    [23:0] LAMBDA (Q0.24), floor 0x008000
 0x048    ADP_SCHED     RW      0x00040201    [7:0] CAPTURE_INTERVAL (frames),
                                              [15:8] FREEZE_FRAMES, [23:16] REJECT_LIMIT
