@@ -119,6 +119,7 @@ module vl_top #(
   wire                       seq_irq;
   wire                       seq_cap_start;
   wire                       seq_nwt_start;
+  wire                       seq_nwt_reuse;
   wire                       seq_nwt_bank;
   wire [3:0]                 seq_step_halvings;
   wire [31:0]                seq_adp_stat;
@@ -492,6 +493,7 @@ module vl_top #(
       .clk               (clk),
       .rst_n             (top_rst_n),
       .seq_nwt_start     (seq_nwt_start),
+      .seq_nwt_reuse     (seq_nwt_reuse),
       .seq_nwt_bank      (seq_nwt_bank),
       .seq_coef_committed(seq_coef_committed),
       .seq_step_halvings (seq_step_halvings),
@@ -673,6 +675,7 @@ module vl_top #(
       .nwt_coef_wr_en    (nwt_coef_wr_en),
       .nwt_coef_wr_bank  (nwt_coef_wr_bank),
       .seq_nwt_start     (seq_nwt_start),
+      .seq_nwt_reuse     (seq_nwt_reuse),
       .seq_nwt_bank      (seq_nwt_bank),
       .seq_step_halvings (seq_step_halvings),
       .seq_frame_start   (seq_frame_start),

@@ -288,7 +288,7 @@
 #define VL_RESET_STATE          0x00000000u
 #define VL_RESET_FSC_CFG        0x01000108u
 #define VL_RESET_FSC_THR        0x7FFF0100u
-#define VL_RESET_ADP_CFG        0x0CCD4000u
+#define VL_RESET_ADP_CFG        0x0CCD8000u
 #define VL_RESET_ADP_LAMBDA     0x00008000u
 #define VL_RESET_ADP_SCHED      0x00040201u
 #define VL_RESET_CAP_CFG        0x00000080u

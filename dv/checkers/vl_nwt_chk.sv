@@ -9,6 +9,7 @@ module vl_nwt_chk #(
     input logic        clk,
     input logic        rst_n,
     input logic        seq_nwt_start,
+    input logic        seq_nwt_reuse,
     input logic        seq_nwt_bank,
     input logic        seq_coef_committed,
     input logic        nwt_busy,
@@ -70,9 +71,9 @@ module vl_nwt_chk #(
       chk_writes      <= 0;
     end else if (chk_accept) begin
       chk_open        <= 1'b1;
-      chk_in_gram     <= 1'b1;
+      chk_in_gram     <= !seq_nwt_reuse;
       chk_solving     <= 1'b0;
-      chk_solved      <= 1'b0;
+      chk_solved      <= seq_nwt_reuse;
       chk_failed      <= 1'b0;
       chk_gram_cycles <= 0;
       chk_cand_cycles <= 0;

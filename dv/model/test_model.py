@@ -12,6 +12,7 @@ import cfr_float
 import fairshare
 import newton_ref
 import registers
+import readback
 from scipy import signal as scipy_signal
 from actuator import basis_terms, identity_set, volterra
 from adaptation import judge
@@ -129,7 +130,7 @@ RESET_TABLE = {
     0x000: 0x564C4450, 0x004: 0x0000C478, 0x008: 0x00000001, 0x00C: 0x00000000,
     0x010: 0x0000000F, 0x014: 0x00044000, 0x018: 0x00044000, 0x01C: 0x00007FFF,
     0x020: 0x00000000, 0x024: 0x00000000, 0x028: 0x00000000, 0x02C: 0x01000108,
-    0x030: 0x7FFF0100, 0x040: 0x0CCD4000, 0x044: 0x00008000, 0x048: 0x00040201,
+    0x030: 0x7FFF0100, 0x040: 0x0CCD8000, 0x044: 0x00008000, 0x048: 0x00040201,
     0x04C: 0x00000080, 0x050: 0x80208000, 0x054: 0x00000000, 0x058: 0x00000000,
     0x05C: 0x00000000, 0x080: 0x00000000, 0x0B4: 0x00000000, 0x0B8: 0x00000000,
     0x100: 0x00000000,
@@ -512,7 +513,8 @@ def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0):
     if edit_step:
         delta = edit_step(delta.copy())
     committed = identity_set(params.order, params.memory)
-    written = newton_ref.candidate(*committed, delta, 0x4000, 0, params.order, params.memory)
+    mu_reset = readback.RESET_VALUES[readback.ADDR_ADP_CFG] & 0xFFFF
+    written = newton_ref.candidate(*committed, delta, mu_reset, 0, params.order, params.memory)
 
     reads = []
     steps = [(20, "W", 0x008, 0x51, 0xF)]

@@ -71,6 +71,8 @@ module vl_nwt_tb;
   // Engine
   // ---------------------------------------------------------------------------
   logic        seq_nwt_start;
+  logic        seq_nwt_reuse;
+  logic [ 3:0] seq_step_halvings;
   logic [31:0] cap_ginv;
   logic        nwt_busy;
   logic        nwt_done;
@@ -95,9 +97,10 @@ module vl_nwt_tb;
       .clk               (clk),
       .rst_n             (rst_n),
       .seq_nwt_start     (seq_nwt_start),
+      .seq_nwt_reuse     (seq_nwt_reuse),
       .seq_nwt_bank      (TB_CANDIDATE),
       .seq_coef_committed(TB_COMMITTED),
-      .seq_step_halvings (4'd0),
+      .seq_step_halvings (seq_step_halvings),
       .reg_adp_lambda    (TB_LAMBDA),
       .reg_adp_mu        (TB_MU),
       .nwt_busy          (nwt_busy),
@@ -153,7 +156,9 @@ module vl_nwt_tb;
   int bad_index_writes;
   int repeat_writes;
   int done_cycle;
+  int capture_reads;
   bit written[1 << VL_COEF_AW];
+  logic [31:0] written_data[1 << VL_COEF_AW];
 
   function automatic bit column_index(int index);
     return (index / VL_COEF_STRIDE < DPD_ORDER) && (index % VL_COEF_STRIDE < DPD_MEMORY);
@@ -167,6 +172,7 @@ module vl_nwt_tb;
         done_cycle <= step_cycles;
       end
       if (nwt_fail) fail_count <= fail_count + 1;
+      if (nwt_cap_rd_en) capture_reads <= capture_reads + 1;
       if (nwt_done && nwt_fail) done_fail_count <= done_fail_count + 1;
       if (nwt_coef_wr_en) begin
         write_count <= write_count + 1;
@@ -174,6 +180,7 @@ module vl_nwt_tb;
         if (!column_index(int'(nwt_coef_wr_index))) bad_index_writes <= bad_index_writes + 1;
         if (written[nwt_coef_wr_index]) repeat_writes <= repeat_writes + 1;
         written[nwt_coef_wr_index] <= 1'b1;
+        written_data[nwt_coef_wr_index] <= nwt_coef_wr_data;
       end
     end
   end
@@ -226,9 +233,10 @@ module vl_nwt_tb;
     repeat (4) @(negedge clk);
   endtask
 
-  task automatic run_step();
-    reset_engine();
+  task automatic run_step(bit kept = 1'b0);
+    if (!kept) reset_engine();
     step_cycles      = 0;
+    capture_reads    = 0;
     done_count       = 0;
     fail_count       = 0;
     done_fail_count  = 0;
@@ -239,8 +247,10 @@ module vl_nwt_tb;
     done_cycle       = -1;
     foreach (written[index]) written[index] = 1'b0;
     seq_nwt_start = 1'b1;
+    seq_nwt_reuse = kept;
     @(negedge clk);
     seq_nwt_start = 1'b0;
+    seq_nwt_reuse = 1'b0;
     while (done_count == 0 && step_cycles <= TB_STEP_BOUND) @(negedge clk);
     repeat (TB_CAND_BOUND) @(negedge clk);
   endtask
@@ -249,8 +259,10 @@ module vl_nwt_tb;
   // Cases
   // ---------------------------------------------------------------------------
   initial begin
-    rst_n         = 1'b0;
-    seq_nwt_start = 1'b0;
+    rst_n             = 1'b0;
+    seq_nwt_start     = 1'b0;
+    seq_nwt_reuse     = 1'b0;
+    seq_step_halvings = 4'd0;
     cap_ginv      = {16'd0, TB_GI_ONE};
     foreach (coef_mem[index]) coef_mem[index] = '0;
     coef_mem[0] = {16'd0, TB_A_ONE};
@@ -291,6 +303,43 @@ module vl_nwt_tb;
            bad_index_writes,
            repeat_writes
            ));
+
+    // The kept step written again with one halving. The identity set is
+    // committed, so every new coefficient less its committed value must be
+    // half that of the first candidate, within the two roundings.
+    begin
+      logic [31:0] first[1 << VL_COEF_AW];
+      int          off = 0;
+      first = written_data;
+      seq_step_halvings = 4'd1;
+      run_step(1'b1);
+      seq_step_halvings = 4'd0;
+      for (int index = 0; index < (1 << VL_COEF_AW); index++) begin
+        if (!column_index(index)) continue;
+        for (int part = 0; part < 2; part++) begin
+          int base = (index == 0 && part == 0) ? int'(TB_A_ONE) : 0;
+          int full = int'($signed(first[index][16*part+:16])) - base;
+          int half = int'($signed(written_data[index][16*part+:16])) - base;
+          if (2 * half - full > 2 || full - 2 * half > 2) off++;
+        end
+      end
+      $display("kept_step: done after %0d cycles, bound %0d", done_cycle, TB_CAND_BOUND);
+      report("kept_step",
+             done_count == 1 && fail_count == 0 && done_cycle <= TB_CAND_BOUND &&
+             capture_reads == 0 && write_count == TB_COLS && committed_writes == 0 &&
+             repeat_writes == 0 && off == 0 && !nwt_busy,
+             $sformatf(
+             "done %0d, fail %0d, cycle %0d, capture reads %0d, writes %0d, committed %0d, repeated %0d, not halved %0d",
+             done_count,
+             fail_count,
+             done_cycle,
+             capture_reads,
+             write_count,
+             committed_writes,
+             repeat_writes,
+             off
+             ));
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

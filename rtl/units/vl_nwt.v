@@ -11,6 +11,7 @@ module vl_nwt #(
 
     // sequencing
     input  wire        seq_nwt_start,
+    input  wire        seq_nwt_reuse,
     input  wire        seq_nwt_bank,
     input  wire        seq_coef_committed,
     input  wire [ 3:0] seq_step_halvings,
@@ -184,7 +185,7 @@ module vl_nwt #(
       case (nwt_state)
         NWT_IDLE: begin
           if (nwt_start) begin
-            nwt_state <= NWT_GRAM;
+            nwt_state <= seq_nwt_reuse ? NWT_CAND : NWT_GRAM;
             nwt_busy  <= 1'b1;
           end
         end
@@ -215,7 +216,8 @@ module vl_nwt #(
 
   // Lambda and the two step scalings are exact in binary32, so they are
   // formed directly and held for the whole step. The inputs are sampled at
-  // the start and converted one cycle later, long before the solve.
+  // the start and converted one cycle later, in time for stage 2 of a
+  // candidate that starts at once from the kept step.
   reg                           nwt_scalar_load;
   reg        [NWT_FP_SIG_W-1:0] nwt_lambda_value;
   reg        [NWT_FP_SIG_W-1:0] nwt_mu_hold;
@@ -267,7 +269,7 @@ module vl_nwt #(
   ) u_gram (
       .clk             (clk),
       .rst_n           (rst_n),
-      .gram_start      (nwt_start),
+      .gram_start      (nwt_start & ~seq_nwt_reuse),
       .gram_ginv       (cap_ginv),
       .gram_done       (nwt_gram_done),
       .gram_cap_rd_en  (nwt_cap_rd_en),
@@ -357,7 +359,9 @@ module vl_nwt #(
   // ---------------------------------------------------------------------------
   // Step memory, {imag, real} per column
   // ---------------------------------------------------------------------------
-  // The candidate reads it during the step and the step window otherwise.
+  // The candidate reads it during the step and the step window otherwise. A
+  // start with seq_nwt_reuse skips the Gram build and the solve and writes
+  // the candidate again from the step held here.
   reg                   nwt_cand_run;
   reg  [NWT_COL_AW-1:0] nwt_cand_col;
   reg                   nwt_step_imag;
@@ -436,7 +440,8 @@ module vl_nwt #(
       nwt_cand_order <= {NWT_ORDER_W{1'b0}};
       nwt_cand_mem   <= {NWT_MEM_W{1'b0}};
       nwt_cand_col   <= {NWT_COL_AW{1'b0}};
-    end else if ((nwt_state == NWT_SOLVE) && nwt_solve_done && !nwt_solve_fail) begin
+    end else if (((nwt_state == NWT_SOLVE) && nwt_solve_done && !nwt_solve_fail) ||
+                 (nwt_start && seq_nwt_reuse)) begin
       nwt_cand_run   <= 1'b1;
       nwt_cand_order <= {NWT_ORDER_W{1'b0}};
       nwt_cand_mem   <= {NWT_MEM_W{1'b0}};

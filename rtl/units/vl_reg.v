@@ -190,7 +190,7 @@ module vl_reg #(
   localparam [REG_WORD_W-1:0] REG_LIM_CFG_RESET = {16'd0, VL_LIMIT_RESET};
   localparam [REG_WORD_W-1:0] REG_FSC_CFG_RESET = 32'h0100_0108;
   localparam [REG_WORD_W-1:0] REG_FSC_THR_RESET = 32'h7FFF_0100;
-  localparam [REG_WORD_W-1:0] REG_ADP_CFG_RESET = 32'h0CCD_4000;
+  localparam [REG_WORD_W-1:0] REG_ADP_CFG_RESET = 32'h0CCD_8000;
   localparam [REG_WORD_W-1:0] REG_LAMBDA_RESET = 32'h0000_8000;
   localparam [REG_WORD_W-1:0] REG_SCHED_RESET = 32'h0004_0201;
   localparam [REG_WORD_W-1:0] REG_CAP_CFG_RESET = 32'h0000_0080;

@@ -51,6 +51,7 @@ module vl_seq #(
     input  wire       nwt_coef_wr_en,
     input  wire       nwt_coef_wr_bank,
     output wire       seq_nwt_start,
+    output wire       seq_nwt_reuse,
     output wire       seq_nwt_bank,
     output wire [3:0] seq_step_halvings,
 
@@ -189,6 +190,7 @@ module vl_seq #(
       .nwt_cap_rd_en      (nwt_cap_rd_en),
       .nwt_coef_wr_en     (nwt_coef_wr_en),
       .seq_nwt_start      (seq_nwt_start),
+      .seq_nwt_reuse      (seq_nwt_reuse),
       .seq_nwt_bank       (seq_nwt_bank),
       .seq_step_halvings  (seq_step_halvings),
       .seq_trial_swap     (seq_trial_swap),

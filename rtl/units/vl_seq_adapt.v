@@ -41,6 +41,7 @@ module vl_seq_adapt #(
     input  wire       nwt_cap_rd_en,
     input  wire       nwt_coef_wr_en,
     output reg        seq_nwt_start,
+    output reg        seq_nwt_reuse,
     output reg        seq_nwt_bank,
     output reg  [3:0] seq_step_halvings,
 
@@ -189,6 +190,8 @@ module vl_seq_adapt #(
   reg [3:0] seq_state_next;
   reg [SEQ_KIND_W-1:0] seq_cap_kind_next;
   reg seq_drain_next;
+  reg seq_reuse;
+  reg seq_reuse_next;
   reg seq_stopped;
   reg seq_stop;
   reg seq_lead_on;
@@ -217,6 +220,7 @@ module vl_seq_adapt #(
     seq_state_next      = seq_engine_state;
     seq_cap_kind_next   = seq_cap_kind;
     seq_drain_next      = seq_drain;
+    seq_reuse_next      = seq_reuse;
     seq_stop            = 1'b0;
     seq_lead_go         = 1'b0;
     seq_cap_go          = 1'b0;
@@ -254,6 +258,7 @@ module vl_seq_adapt #(
       seq_ev_restore      = seq_trial;
       seq_hold_clr        = 1'b1;
       seq_drain_next      = 1'b1;
+      seq_reuse_next      = 1'b0;
 
     end else begin
       case (seq_engine_state)
@@ -294,7 +299,8 @@ module vl_seq_adapt #(
 
         VL_ENGINE_GRAM, VL_ENGINE_SOLVE, VL_ENGINE_WRITE: begin
           if (!seq_nwt_active) begin
-            seq_nwt_go = ~cap_busy & ~nwt_busy;
+            seq_nwt_go     = ~cap_busy & ~nwt_busy;
+            seq_reuse_next = seq_reuse & ~seq_nwt_go;
           end else if (nwt_done) begin
             if (nwt_fail || reg_step_only) begin
               seq_ev_iter = 1'b1;
@@ -355,11 +361,16 @@ module vl_seq_adapt #(
       endcase
 
       // An accepted trial leaves its evaluation capture in the memories, so
-      // the next step needs no Gram capture.
+      // the next step needs no Gram capture. A rolled back trial keeps its
+      // step, which is written again with the new halving count.
       if (seq_ev_iter) begin
         if (reg_adapt_cont) begin
-          seq_state_next    = seq_accept ? VL_ENGINE_GRAM : VL_ENGINE_WAIT;
           seq_cap_kind_next = SEQ_KIND_GRAM;
+          if (seq_accept) seq_state_next = VL_ENGINE_GRAM;
+          else if (seq_ev_rollback) begin
+            seq_state_next = VL_ENGINE_WRITE;
+            seq_reuse_next = 1'b1;
+          end else seq_state_next = VL_ENGINE_WAIT;
         end else begin
           seq_state_next = VL_ENGINE_IDLE;
           seq_stop       = 1'b1;
@@ -376,6 +387,7 @@ module vl_seq_adapt #(
       seq_engine_state <= VL_ENGINE_IDLE;
       seq_cap_kind     <= SEQ_KIND_GRAM;
       seq_drain        <= 1'b0;
+      seq_reuse        <= 1'b0;
       seq_stopped      <= 1'b0;
       seq_lead_on      <= 1'b0;
       seq_lead_cnt     <= {SEQ_LEAD_W{1'b0}};
@@ -383,6 +395,7 @@ module vl_seq_adapt #(
       seq_cap_start    <= 1'b0;
       seq_cap_active   <= 1'b0;
       seq_nwt_start    <= 1'b0;
+      seq_nwt_reuse    <= 1'b0;
       seq_nwt_active   <= 1'b0;
       seq_nwt_bank     <= 1'b1;
       seq_reads_seen   <= 1'b0;
@@ -391,8 +404,10 @@ module vl_seq_adapt #(
       seq_engine_state <= seq_state_next;
       seq_cap_kind     <= seq_cap_kind_next;
       seq_drain        <= seq_drain_next;
+      seq_reuse        <= seq_reuse_next;
       seq_cap_start    <= seq_cap_go;
       seq_nwt_start    <= seq_nwt_go;
+      seq_nwt_reuse    <= seq_nwt_go & seq_reuse;
 
       if (seq_stop) seq_stopped <= 1'b1;
       else if (!reg_adapt_en) seq_stopped <= 1'b0;
