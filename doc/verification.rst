@@ -392,7 +392,9 @@ section 1.2 with frames of 8,192 slots and the reset values of the other
 adaptation registers. While the engine runs they read ``STATE`` every 16
 cycles or so. The bank that holds neither the committed set nor a trial is
 read in one sweep as soon as the engine leaves the Gram build, solve or write
-states, so that the trace holds every set the actuator can use. After every
+states, and also when it goes from judging or an evaluation capture straight to
+waiting, because the write of a kept step after a rollback is short enough for
+a poll to miss. The trace therefore holds every set the actuator can use. After every
 judged trial the counters, ``ADP_STAT`` and the four powers are read.
 
 The checks below run in every adaptation test.
@@ -514,19 +516,38 @@ Test                Stimulus and checks
 
 The target runs of ``dv/cases/targets.txt`` are listed below.
 
-================  ================================================================================
-Test              Stimulus and checks
-================  ================================================================================
-``adapt_target``  Continuous adaptation from the identity set. ACPR is measured at the start
-                  of every Gram build and must reach -45 dBc within eight judged trials.
-                  Then the amplifier drifts by 0.5 dB, four more trials run, and ACPR must
-                  again be at or below -45 dBc with adaptation stopped.
-``iter_cycles``   Continuous adaptation. After the first judged trial, the cycles spent in
-                  ``ENGINE`` states 2 to 9 over the next three trials, divided by the
-                  advance of ``ITER``, must not exceed 250,000. State 1 is the wait for a
-                  capture slot and is left out. The time of each state is written as a
-                  figure.
-================  ================================================================================
+======================  ==========================================================================
+Test                    Stimulus and checks
+======================  ==========================================================================
+``adapt_target``        Continuous adaptation from the identity set. ACPR is measured at the
+                        start of every Gram build and must reach -45 dBc within eight judged
+                        trials. Then the amplifier drifts by 0.5 dB, four more trials run, and
+                        ACPR must again be at or below -45 dBc with adaptation stopped.
+``adapt_fresh_full``    The eight-carrier composite of ``adapt_fresh`` from the identity set,
+                        measured at the start of every Gram build. ACPR must reach -45 dBc
+                        within eight judged trials. The amplifier then drifts by 0.5 dB, and the
+                        window measured at once, every window measured while the loop runs four
+                        more trials, and the window after adaptation is stopped must all be at
+                        or below -45 dBc. ``adapt_fresh_full2`` repeats it on another seed, and
+                        ``adapt_fresh_long`` runs 16 trials before the drift (``+TRIALS=16``).
+``iter_cycles``         The same composite with both CFR passes and fresh symbols, at the reset
+                        frame length of 32,768 slots, where a capture waits longest for its
+                        frame start. ``ITER`` is read after every ``STATE`` poll, and every
+                        interval between two successive advances, waits for a capture slot
+                        included, must not exceed 250,000 edges. The time from the ``ADAPT_EN``
+                        write to the first advance is written as a figure and not judged, as are
+                        the time in each ``ENGINE`` state and the length of every alignment
+                        (state 3) and of every reference and evaluation capture. ``+INTERVALS``
+                        sets the number of intervals, 12 here and 2 in ``iter_cycles_short`` of
+                        ``make test``.
+``iter_cycles_passes``  As ``iter_cycles``, with one 4.8 Msym/s carrier at 130 MHz instead of the
+                        composite (``+NARROW``). Beyond 120 MHz the central difference ``du``
+                        carries the envelope slope of such a carrier with a negative weight, so
+                        the fitted delay step points away from the delay and every capture runs
+                        all four interpolation passes. With ``+FOUR_PASSES`` every alignment and
+                        every reference and evaluation capture must last as long as the others
+                        of its kind, within 64 edges.
+======================  ==========================================================================
 
 4.2 Fair-share tests
 --------------------
@@ -649,6 +670,10 @@ Case                Stimulus and checks
                     bound, and no coefficient is written.
 ``random_capture``  Random ``u`` and ``y`` with ``gi`` of one. ``nwt_done`` without ``nwt_fail``,
                     exactly ``K*M`` writes, each index once, none to the committed bank.
+``kept_step``       Right after ``random_capture``, a start with ``seq_nwt_reuse`` and ``h`` of 1.
+                    ``nwt_done`` within ``K*M + 32`` cycles, no capture read, ``K*M`` writes, and
+                    every coefficient less its committed value half that of the first
+                    candidate, within 2 LSB.
 ==================  ==============================================================================
 
 4.3 Unit testbench of the fair-share control unit

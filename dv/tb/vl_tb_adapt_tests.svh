@@ -7,7 +7,7 @@
   // ==========================================================================
   real       block_centre;
   real       block_width;
-  bit [31:0] adp_cfg = 32'h0CCD_4000;
+  bit [31:0] adp_cfg = 32'h0CCD_8000;
   int        plant_delay = PLANT_DELAY_RESET;
 
   // Four carriers at 9.6 Msym/s in a 55.6 MHz block, periodic stimulus. The
@@ -95,6 +95,8 @@
   int        engine_time[ENGINE_STATES];
   int        engine_entries[ENGINE_STATES];
   int        engine_entry_edge;
+  int        align_spans[$];
+  int        capture_spans[$];
   bit        candidate_due;
   bit        outcome_due;
   bit        gram_due;
@@ -158,6 +160,9 @@
 
     if (next == engine) engine_time[engine] += span;
     else begin
+      if (engine == ENGINE_ALIGN) align_spans.push_back(edge_num - engine_entry_edge);
+      if (engine == ENGINE_REFERENCE || engine == ENGINE_EVALUATE)
+        capture_spans.push_back(edge_num - engine_entry_edge);
       engine_time[engine] += span / 2;
       engine_time[next] += span - span / 2;
       engine_entries[next]++;
@@ -167,6 +172,9 @@
       // when a poll missed the short write state
       if (engine >= ENGINE_GRAM && engine <= ENGINE_WRITE && next != ENGINE_SOLVE &&
           next != ENGINE_WRITE)
+        candidate_due = 1'b1;
+      // a rollback writes its kept step again, which a poll can miss
+      if ((engine == ENGINE_JUDGE || engine == ENGINE_EVALUATE) && next == ENGINE_WAIT)
         candidate_due = 1'b1;
       if (engine >= ENGINE_REFERENCE && next < ENGINE_REFERENCE) outcome_due = 1'b1;
       if (next == ENGINE_GRAM) gram_due = 1'b1;
@@ -773,37 +781,125 @@
   endtask
 
   // ==========================================================================
-  // iter_cycles: engine cycles per iteration, waits for a capture excluded
+  // iter_cycles: edges between successive ITER advances, waits included
   // ==========================================================================
+  // The eight-carrier composite runs at the reset frame length, where each
+  // capture waits longest for its frame start. +LATENCY moves the receiver
+  // latency, which with +PLANT_DELAY sets the delay the alignment starts from.
   task test_iter_cycles();
-    int active = 0;
-    int iterations;
-    int first_iter;
-    adapt_setup(ADAPT_SLOTS, 4000000, 0.0, PLANT_LATENCY, $test$plusargs("NARROW"));
-    run_until(1000);
+    vl_carrier carriers[$];
+    int        intervals = ITER_INTERVALS;
+    real       latency = PLANT_LATENCY;
+    int        delay_setting;
+    int        iter_seen;
+    int        iter_now;
+    int        advance_edge = -1;
+    int        enable_edge;
+    int        deadline;
+    int        measured = 0;
+    int        longest = 0;
+    longint    total = 0;
+    int        aligns_seen = 0;
+    int        captures_seen = 0;
+    string     spans;
+    real       narrow_mhz = NARROW_MHZ;
+    int        narrow_class = 1;
+    real       noise;
+    void'($value$plusargs("INTERVALS=%d", intervals));
+    void'($value$plusargs("LATENCY=%f", latency));
+    void'($value$plusargs("NARROW_MHZ=%f", narrow_mhz));
+    void'($value$plusargs("NARROW_CLASS=%d", narrow_class));
+    if ($value$plusargs("PLANT_DELAY=%d", delay_setting)) plant_delay = delay_setting;
+    if ($test$plusargs("NARROW")) begin
+      vl_carrier carrier = new(narrow_mhz, narrow_class, 1'b0, 3277);
+      carriers.push_back(carrier);
+      fresh_setup(carriers, (intervals + 2) * ITERATION_BUDGET / 2,
+                  (intervals + 2) * ITERATION_TIMEOUT, 0, NARROW_SPAN, FRAME_LOG2_DEFAULT, latency);
+    end else begin
+      composite_carriers(carriers);
+      fresh_setup(carriers, (intervals + 2) * ITERATION_BUDGET / 2,
+                  (intervals + 2) * ITERATION_TIMEOUT, FRESH_CFR_THRESH, RRC_SPAN,
+                  FRAME_LOG2_DEFAULT, latency);
+    end
+    if ($value$plusargs("RX_NOISE=%f", noise)) plant.receiver.noise_lsb = noise;
+    if (plant_delay != PLANT_DELAY_RESET) reg_write(REG_CAP_CFG, 32'(plant_delay));
+    run_until(edge_now() + 2 * (1 << FRAME_LOG2_DEFAULT));
     adapt_enable(1'b1);
-    wait_outcomes(1, 2 * ITERATION_TIMEOUT, "iter_cycles warm-up");
-    first_iter = seen_iter;
+    enable_edge = master.done_edge;
+    read_count(CNT_ITER, iter_seen);
     foreach (engine_time[state]) engine_time[state] = 0;
-    wait_outcomes(1 + CYCLE_OUTCOMES, CYCLE_OUTCOMES * ITERATION_TIMEOUT, "iter_cycles");
-    iterations = seen_iter - first_iter;
-    for (int state = ENGINE_CAPTURE; state < ENGINE_STATES; state++) begin
-      active += engine_time[state];
-      figure($sformatf("engine_state%0d", state), $sformatf("%0d cycles in %0d iterations",
-                                                            engine_time[state], iterations));
+    deadline = edge_now() + (intervals + 2) * ITERATION_TIMEOUT;
+
+    // ITER is read after every STATE poll, so an advance is seen within one poll
+    while (measured < intervals && error_count == 0) begin
+      if (edge_now() > deadline) begin
+        end_test($sformatf("iter_cycles: %0d of %0d intervals by edge %0d", measured, intervals,
+                           deadline));
+        return;
+      end
+      run_slots(STATE_POLL);
+      poll_state();
+      read_count(CNT_ITER, iter_now);
+      if (iter_now == iter_seen) continue;
+      if (iter_now != iter_seen + 1)
+        tb_error($sformatf("ITER moved from %0d to %0d between two reads", iter_seen, iter_now));
+      spans = " alignments";
+      for (int index = aligns_seen; index < align_spans.size(); index++)
+        spans = {spans, $sformatf(" %0d", align_spans[index])};
+      spans = {spans, ", captures"};
+      for (int index = captures_seen; index < capture_spans.size(); index++)
+        spans = {spans, $sformatf(" %0d", capture_spans[index])};
+      aligns_seen = align_spans.size();
+      captures_seen = capture_spans.size();
+      if (advance_edge < 0) begin
+        figure("iter_first", $sformatf("%0d edges from the ADAPT_EN write,%s",
+                                       master.done_edge - enable_edge, spans));
+        foreach (engine_time[state]) engine_time[state] = 0;
+      end else begin
+        int interval = master.done_edge - advance_edge;
+        measured++;
+        total += interval;
+        if (interval > longest) longest = interval;
+        figure($sformatf("iter_interval%0d", measured), $sformatf(
+               "%0d edges, %0d trials judged,%s", interval, outcomes, spans));
+        if (interval > ITERATION_BUDGET)
+          tb_error($sformatf("%0d edges between ITER %0d and %0d, budget %0d", interval,
+                             iter_seen, iter_now, ITERATION_BUDGET));
+      end
+      advance_edge = master.done_edge;
+      iter_seen = iter_now;
     end
-    figure("engine_wait", $sformatf("%0d cycles", engine_time[ENGINE_WAIT]));
-    if (iterations <= 0) begin
-      tb_error("ITER did not advance");
-      return;
+
+    for (int state = ENGINE_WAIT; state < ENGINE_STATES; state++)
+      figure($sformatf("engine_state%0d", state), $sformatf("%0d cycles in %0d intervals",
+                                                            engine_time[state], measured));
+    if (measured > 0)
+      figure("iter_cycles", $sformatf("%0d longest, %0d mean over %0d intervals, %0d pairs repeated",
+                                      longest, int'(total / measured), measured, seen_restore));
+
+    // Four passes on every capture show as alignments and captures of one length
+    if ($test$plusargs("FOUR_PASSES")) begin
+      equal_spans("alignment", align_spans);
+      equal_spans("reference and evaluation capture", capture_spans);
     end
-    figure("iter_cycles", $sformatf("%0d per iteration", active / iterations));
-    if (active / iterations > ITERATION_BUDGET)
-      tb_error($sformatf("%0d cycles per iteration, budget %0d", active / iterations,
-                         ITERATION_BUDGET));
     adapt_disable();
     wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "iter_cycles stop");
   endtask
+
+  function void equal_spans(string what, int spans[$]);
+    int shortest = spans.size() > 0 ? spans[0] : 0;
+    int longest = shortest;
+    foreach (spans[index]) begin
+      if (spans[index] < shortest) shortest = spans[index];
+      if (spans[index] > longest) longest = spans[index];
+    end
+    figure($sformatf("%s_spans", what == "alignment" ? "alignment" : "capture"), $sformatf(
+           "%0d to %0d edges over %0d", shortest, longest, spans.size()));
+    if (spans.size() == 0) tb_error($sformatf("no %s seen", what));
+    else if (longest - shortest > SPAN_SPREAD)
+      tb_error($sformatf("%s lengths from %0d to %0d edges, so not every capture took the same passes",
+                         what, shortest, longest));
+  endfunction
 
   // ==========================================================================
   // adapt_clip: clipped feedback with the committed set, then during a trial
@@ -1467,7 +1563,8 @@
   // taken as the CFR threshold when CFR runs and as the stream's own peak
   // otherwise.
   task fresh_setup(vl_carrier carriers[$], int slots, int cycles, int thresh = 0,
-                   int span = RRC_SPAN);
+                   int span = RRC_SPAN, int frame_log2 = ADAPT_FRAME_LOG2,
+                   real latency = PLANT_LATENCY);
     real peak;
     foreach (carriers[c]) begin
       modulator.add(carriers[c]);
@@ -1480,7 +1577,7 @@
     source.endless = fresh;
     peak = (thresh > 0) ? real'(thresh) / 32768.0 : fresh.peak;
     plant.set_peak_level(peak);
-    plant.receiver.set_latency(PLANT_LATENCY);
+    plant.receiver.set_latency(latency);
     plant.enabled = 1'b1;
     long_run = 1'b1;
 
@@ -1492,7 +1589,7 @@
                       FRESH_RMS, fresh.peak, block_width, block_centre));
 
     if (thresh > 0) begin
-      configure_cfr(ADAPT_FRAME_LOG2, thresh, FRESH_CFR_WINDOW, 1'b1);
+      configure_cfr(frame_log2, thresh, FRESH_CFR_WINDOW, 1'b1);
       foreach (carriers[c]) if (c < num_carriers) write_carrier(c, carriers[c], 1'b1);
       reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
       monitor.exact_close(master.done_edge - PULSE_REACH);
@@ -1502,7 +1599,7 @@
       commit_pending = 1'b0;
       pulse_bank = 1 - pulse_bank;
       pulse_valid = 1'b1;
-    end else reg_write(REG_FRAME, 32'(ADAPT_FRAME_LOG2));
+    end else reg_write(REG_FRAME, 32'(frame_log2));
   endtask
 
   // Runs continuous iterations until the count of judged trials, or the ACPR
@@ -1561,6 +1658,16 @@
     return acpr_db(sig_re, sig_im, block_centre, block_width);
   endfunction
 
+  // Eight-carrier composite of the adaptation targets
+  function void composite_carriers(ref vl_carrier carriers[$]);
+    real mhz[8] = '{-40.0, -24.0, -15.0, -6.0, 5.0, 14.0, 23.0, 39.5};
+    int  classes[8] = '{2, 1, 0, 1, 1, 0, 1, 2};
+    for (int c = 0; c < 8; c++) begin
+      vl_carrier carrier = new(mhz[c], classes[c], c % 3 != 0, 3277 + 655 * (c % 4));
+      carriers.push_back(carrier);
+    end
+  endfunction
+
   // ==========================================================================
   // adapt_fresh: eight-carrier composite, fresh symbols, both CFR passes
   // ==========================================================================
@@ -1568,34 +1675,33 @@
   // across a 0.5 dB drift. The short run checks the same mechanisms over two
   // trials and one more after the drift.
   task test_adapt_fresh();
-    real       mhz[8] = '{-40.0, -24.0, -15.0, -6.0, 5.0, 14.0, 23.0, 39.5};
-    int        classes[8] = '{2, 1, 0, 1, 1, 0, 1, 2};
     vl_carrier carriers[$];
     bit        full = $test$plusargs("FULL");
     int        iterations = full ? TARGET_ITERATIONS : FRESH_SHORT_ITERATIONS;
     int        after_drift = full ? DRIFT_ITERATIONS : 1;
+    int        drift_outcomes;
     real       acpr_identity;
     real       acpr_best;
     real       acpr_drift;
     real       acpr_final;
+    real       acpr_worst;
     string     best;
-    for (int c = 0; c < 8; c++) begin
-      vl_carrier carrier = new(mhz[c], classes[c], c % 3 != 0, 3277 + 655 * (c % 4));
-      carriers.push_back(carrier);
-    end
+    string     worst;
+    void'($value$plusargs("TRIALS=%d", iterations));
+    composite_carriers(carriers);
     fresh_setup(carriers, full ? 1000000 : 300000, full ? 12000000 : 4000000, FRESH_CFR_THRESH);
     run_until(edge_now() + 4 * (1 << ADAPT_FRAME_LOG2));
     measure("identity", acpr_identity);
     measure_on_gram = 1'b1;
     adapt_enable(1'b1);
     fresh_iterate(iterations, 1'b0, "adapt_fresh");
-    acpr_best = best_acpr(outcomes, best);
+    acpr_best = best_acpr(full ? TARGET_ITERATIONS : outcomes, best);
     figure("acpr_best", $sformatf("%0.2f dBc in window %s, identity %0.2f dBc, %0d trials, %0d pairs repeated",
                                   acpr_best, best, acpr_identity, outcomes, seen_restore));
     if (seen_accept == 0) tb_error("no trial accepted on the fresh-symbol composite");
     if (full && acpr_best > ACPR_TARGET)
       tb_error($sformatf("ACPR %0.2f dBc at best within %0d trials, target %0.1f dBc", acpr_best,
-                         outcomes, ACPR_TARGET));
+                         TARGET_ITERATIONS, ACPR_TARGET));
     if (!full && acpr_best > acpr_identity - LOOP_ACPR_GAIN)
       tb_error($sformatf("ACPR %0.2f dBc after %0d trials, %0.2f dBc with the identity set",
                          acpr_best, outcomes, acpr_identity));
@@ -1608,7 +1714,30 @@
     measure_on_gram = 1'b0;
     measure("drift", acpr_drift);
     measure_on_gram = 1'b1;
+    drift_outcomes = outcomes;
     fresh_iterate(outcomes + after_drift, 1'b0, "adapt_fresh drift");
+
+    // every window measured after the drift with the loop running
+    acpr_worst = acpr_drift;
+    worst = "drift";
+    for (int index = drift_outcomes + 1; index <= outcomes; index++) begin
+      string name = $sformatf("trials%0d", index);
+      if (acpr_seen.exists(name) && acpr_seen[name] > acpr_worst) begin
+        acpr_worst = acpr_seen[name];
+        worst = name;
+      end
+    end
+    figure("acpr_hold", $sformatf("%0.2f dBc at worst in window %s, from the drift to trial %0d",
+                                  acpr_worst, worst, outcomes));
+    if (full) begin
+      trace_record($sformatf("T drift acpr <= %0.1f", ACPR_TARGET));
+      for (int index = drift_outcomes + 1; index <= outcomes; index++)
+        if (acpr_seen.exists($sformatf("trials%0d", index)))
+          trace_record($sformatf("T trials%0d acpr <= %0.1f", index, ACPR_TARGET));
+      if (acpr_worst > ACPR_TARGET)
+        tb_error($sformatf("ACPR %0.2f dBc in window %s after the drift, target %0.1f dBc",
+                           acpr_worst, worst, ACPR_TARGET));
+    end
     adapt_disable();
     wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_fresh stop");
     measure_on_gram = 1'b0;
