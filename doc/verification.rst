@@ -126,7 +126,11 @@ centred one block width away. ACPR is the worse adjacent channel against the
 main channel, from a Welch estimate with 4,096-point periodic Hann segments
 that overlap by half, as ``adjacent_channel_db`` of the model computes it. A
 measurement window holds 16,384 amplifier output samples. With the identity
-set the amplifier gives about -36 dBc.
+set the amplifier gives about -36 dBc. On the fresh-symbol composite of
+``adapt_fresh`` the undistorted actuator input itself reads about -47 dBc,
+because the roll-off of the outer carriers meets the adjacent channel at the
+block edge, and one coefficient set reads over a range of about 1.4 dB from one
+window to the next. This is the floor of every ACPR figure on that stimulus.
 
 2. Trace format
 ===============
@@ -519,16 +523,18 @@ The target runs of ``dv/cases/targets.txt`` are listed below.
 ======================  ==========================================================================
 Test                    Stimulus and checks
 ======================  ==========================================================================
-``adapt_target``        Continuous adaptation from the identity set. ACPR is measured at the
-                        start of every Gram build and must reach -45 dBc within eight judged
-                        trials. Then the amplifier drifts by 0.5 dB, four more trials run, and
-                        ACPR must again be at or below -45 dBc with adaptation stopped.
+``adapt_target``        Continuous adaptation from the identity set. ACPR is measured on the
+                        committed set at the start of every Gram build and after every
+                        rollback, whose kept step needs no Gram build. It must reach -45 dBc
+                        within eight judged trials. Then the amplifier drifts by 0.5 dB, four
+                        more trials run, and ACPR must again be at or below -45 dBc with
+                        adaptation stopped.
 ``adapt_fresh_full``    The eight-carrier composite of ``adapt_fresh`` from the identity set,
-                        measured at the start of every Gram build. ACPR must reach -45 dBc
-                        within eight judged trials. The amplifier then drifts by 0.5 dB, and the
-                        window measured at once, every window measured while the loop runs four
-                        more trials, and the window after adaptation is stopped must all be at
-                        or below -45 dBc. ``adapt_fresh_full2`` repeats it on another seed, and
+                        measured in the same way. ACPR must reach -45 dBc within eight judged
+                        trials. The amplifier then drifts by 0.5 dB, and the window measured at
+                        once, every window measured while the loop runs four more trials, and
+                        the window after adaptation is stopped must all be at or below
+                        -45 dBc. ``adapt_fresh_full2`` repeats it on another seed, and
                         ``adapt_fresh_long`` runs 16 trials before the drift (``+TRIALS=16``).
 ``iter_cycles``         The same composite with both CFR passes and fresh symbols, at the reset
                         frame length of 32,768 slots, where a capture waits longest for its

@@ -173,9 +173,13 @@
       if (engine >= ENGINE_GRAM && engine <= ENGINE_WRITE && next != ENGINE_SOLVE &&
           next != ENGINE_WRITE)
         candidate_due = 1'b1;
-      // a rollback writes its kept step again, which a poll can miss
+      // A rollback writes its kept step again, which a poll can miss, and
+      // skips the Gram build, so the committed set is measured here instead.
       if ((engine == ENGINE_JUDGE || engine == ENGINE_EVALUATE) && next == ENGINE_WAIT)
         candidate_due = 1'b1;
+      if ((engine == ENGINE_JUDGE || engine == ENGINE_EVALUATE) &&
+          (next == ENGINE_WAIT || next == ENGINE_WRITE))
+        gram_due = 1'b1;
       if (engine >= ENGINE_REFERENCE && next < ENGINE_REFERENCE) outcome_due = 1'b1;
       if (next == ENGINE_GRAM) gram_due = 1'b1;
     end
@@ -215,8 +219,8 @@
       read_outcome();
     end
 
-    // the committed set at the start of each Gram build, named by the trials
-    // judged before it
+    // the committed set at the start of each Gram build or kept step, named
+    // by the trials judged before it
     if (gram_due && measure_on_gram && window_scored)
       start_window($sformatf("trials%0d", outcomes), edge_now() + 8);
     gram_due = 1'b0;
