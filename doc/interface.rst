@@ -748,8 +748,8 @@ set, the iteration after a rollback keeps the step of the rolled back trial:
 steps 1 and 2 are replaced by a new candidate written from the step window
 with the new ``h`` (section 7.4), shown as state 6, and the iteration goes on
 at step 3. This keeps a rollback from costing a capture and a Gram build, so
-that an iteration stays within 250,000 cycles when every capture takes four
-interpolation passes. Every other start of an iteration (after an accepted
+that at frames of up to 32,768 slots an iteration stays within 250,000 cycles
+even when every capture takes four interpolation passes. Every other start of an iteration (after an accepted
 trial, a failed solve, a ``STEP_ONLY`` step, or a stop) solves a new step.
 With ``ADAPT_CONT`` clear, the engine stops after one iteration and stays
 idle until ``ADAPT_EN`` is cleared and set again. With ``STEP_ONLY`` set, an
