@@ -17,7 +17,8 @@ include tools/tools.mk
 include syn/libs.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-header \
-        test-sim test-unit test-verilator targets synth mutants mutants-prove tables clean
+        test-sim test-unit test-verilator coverage targets synth mutants mutants-prove tables \
+        clean
 
 all: lint test elab
 
@@ -87,9 +88,18 @@ test-unit: $(FSC_CTL_VECTORS)
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
+# The Verilator run always collects RTL coverage, so that make coverage only
+# merges and judges the files it left in each test folder
 test-verilator:
 	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/verilator -j $(JOBS) \
-	    --verilator
+	    --verilator --coverage
+
+# ----------------------------------------------------------------------------
+# Coverage of the last test-verilator run
+# ----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) dv/coverage_report.py --list $(TESTS) --runs $(BUILD)/verilator \
+	    --out $(BUILD)/coverage
 
 # ----------------------------------------------------------------------------
 # Long target measurements, outside CI

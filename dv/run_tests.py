@@ -32,6 +32,8 @@ VERILATOR_BUILD = [
     "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique", "-O2",
 ]
 VERILATOR_RANDOM_INIT = ["+verilator+rand+reset+2"]
+VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user", os.path.join(ROOT, "dv", "coverage.vlt")]
+COVERAGE_FILE = "coverage.dat"
 
 
 # ----------------------------------------------------------------------------
@@ -176,7 +178,8 @@ def simulator_command(test, arguments, folder, trace):
 def verilator_build(key, sample, arguments, build_jobs):
     folder = os.path.join(arguments.out, "build_" + key)
     os.makedirs(folder, exist_ok=True)
-    command = VERILATOR_BUILD + shlex.split(arguments.verilator_options) + [
+    coverage = VERILATOR_COVERAGE if arguments.coverage else []
+    command = VERILATOR_BUILD + coverage + shlex.split(arguments.verilator_options) + [
         "-f", write_flist(folder), "--top-module", TOP, "--Mdir", "obj", "-o", "Vtb",
         "--build-jobs", str(build_jobs),
     ] + defines(sample, "+define+{name}={value}")
@@ -185,10 +188,12 @@ def verilator_build(key, sample, arguments, build_jobs):
     return binary if status == 0 and os.path.exists(binary) else None
 
 
-def verilator_command(test, binary, trace):
+def verilator_command(test, binary, trace, coverage):
     command = [binary] + test_plusargs(test, trace) + [f"+verilator+seed+{test.seed}"]
     if test.random_init:
         command += VERILATOR_RANDOM_INIT
+    if coverage:
+        command.append(f"+verilator+coverage+file+{COVERAGE_FILE}")
     return command
 
 
@@ -229,12 +234,13 @@ def run_one(test, arguments, binary=None):
     folder = os.path.join(arguments.out, test.name)
     os.makedirs(folder, exist_ok=True)
     trace = os.path.join(folder, "trace.txt")
-    if os.path.exists(trace):
-        os.remove(trace)
+    for stale in (trace, os.path.join(folder, COVERAGE_FILE)):
+        if os.path.exists(stale):
+            os.remove(stale)
     if arguments.verilator:
         if binary is None:
             return test, False, "BUILD-ERROR Verilator build failed", 0.0
-        command = verilator_command(test, binary, trace)
+        command = verilator_command(test, binary, trace, arguments.coverage)
     else:
         command = simulator_command(test, arguments, folder, trace)
     status, seconds = run_logged(command, folder, "sim.log", arguments.timeout)
@@ -265,12 +271,17 @@ def main():
     parser.add_argument("--verilator", action="store_true", help="build and run with Verilator")
     parser.add_argument("--verilator-options", default="",
                         help="extra Verilator build options, such as coverage")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-property coverage of the RTL, "
+                             "and write coverage.dat into every test folder")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per step")
     parser.add_argument("--known", default=os.path.join("dv", "cases", "known_failures.txt"),
                         help="tests that fail for a listed reason")
     arguments = parser.parse_args()
     if not arguments.verilator and not arguments.sim:
         parser.error("give --sim TEMPLATE or --verilator")
+    if arguments.coverage and not arguments.verilator:
+        parser.error("--coverage needs --verilator")
 
     os.chdir(ROOT)
     tests = read_list(arguments.list)
@@ -284,36 +295,53 @@ def main():
     os.makedirs(arguments.out, exist_ok=True)
 
     binaries = {}
-    if arguments.verilator:
-        builds = {}
-        for test in tests:
-            builds.setdefault(test.build_key, test)
-        with concurrent.futures.ThreadPoolExecutor(max(1, arguments.jobs)) as pool:
-            build_jobs = max(1, arguments.jobs // len(builds))
-            futures = {key: pool.submit(verilator_build, key, sample, arguments, build_jobs)
-                       for key, sample in builds.items()}
-            for key, future in futures.items():
-                binaries[key] = future.result()
-                if binaries[key] is None:
-                    print(f"BUILD-ERROR Verilator build {key}, see "
-                          f"{os.path.join(arguments.out, 'build_' + key, 'build.log')}")
-
+    # Tests start as soon as their own build is done, ahead of the builds
+    # still waiting, so that a run with many parameter builds keeps every job
+    # busy and reports early
+    builds = {}
+    for test in tests:
+        builds.setdefault(test.build_key, []).append(test)
+    build_jobs = max(1, arguments.jobs // max(1, len(builds)))
+    waiting_builds = list(builds) if arguments.verilator else []
+    ready = [] if arguments.verilator else list(tests)
+    running = {}
     passed = failed = listed = 0
     with concurrent.futures.ThreadPoolExecutor(max(1, arguments.jobs)) as pool:
-        futures = [pool.submit(run_one, test, arguments, binaries.get(test.build_key))
-                   for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            test, ok, reason, seconds = future.result()
-            if ok:
-                passed += 1
-                note = " (listed as a known failure, now passes)" if test.name in known else ""
-                print(f"PASS {test.name} ({seconds:.0f} s){note}", flush=True)
-            elif test.name in known:
-                listed += 1
-                print(f"KNOWN-FAIL {test.name}: {reason} (listed: {known[test.name]})", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL {test.name}: {reason}", flush=True)
+        while ready or waiting_builds or running:
+            while len(running) < max(1, arguments.jobs) and (ready or waiting_builds):
+                if ready:
+                    test = ready.pop(0)
+                    future = pool.submit(run_one, test, arguments, binaries.get(test.build_key))
+                else:
+                    key = waiting_builds.pop(0)
+                    future = pool.submit(verilator_build, key, builds[key][0], arguments,
+                                         build_jobs)
+                    test = key
+                running[future] = test
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                item = running.pop(future)
+                if isinstance(item, str):
+                    binaries[item] = future.result()
+                    if binaries[item] is None:
+                        print(f"BUILD-ERROR Verilator build {item}, see "
+                              f"{os.path.join(arguments.out, 'build_' + item, 'build.log')}",
+                              flush=True)
+                    ready.extend(builds[item])
+                    continue
+                test, ok, reason, seconds = future.result()
+                if ok:
+                    passed += 1
+                    note = " (listed as a known failure, now passes)" if test.name in known else ""
+                    print(f"PASS {test.name} ({seconds:.0f} s){note}", flush=True)
+                elif test.name in known:
+                    listed += 1
+                    print(f"KNOWN-FAIL {test.name}: {reason} (listed: {known[test.name]})",
+                          flush=True)
+                else:
+                    failed += 1
+                    print(f"FAIL {test.name}: {reason}", flush=True)
 
     if listed:
         print(f"{listed} known failures, listed in {arguments.known}")
