@@ -17,7 +17,6 @@ import argparse
 import fnmatch
 import os
 import re
-import shlex
 import subprocess
 import sys
 
@@ -72,24 +71,21 @@ def read_points(path):
 
 def read_exclusions(path):
     exclusions = []
+    entry = re.compile(r'^(\S+)\s+(\S+)\s+"((?:[^"\\]|\\.)*)"\s+(\S.*)$')
     for number, raw in enumerate(open(path), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        try:
-            fields = shlex.split(line)
-        except ValueError as error:
-            sys.exit(f"{path}:{number}: {error}")
-        if len(fields) < 4 or fields[1] not in EXCLUSION_KINDS:
+        match = entry.match(line)
+        if not match or match.group(2) not in EXCLUSION_KINDS:
             sys.exit(f"{path}:{number}: expected file, kind ({', '.join(EXCLUSION_KINDS)}), "
-                     "quoted pattern and reason")
+                     "pattern in double quotes and reason")
         try:
-            pattern = re.compile(fields[2])
+            pattern = re.compile(match.group(3))
         except re.error as error:
             sys.exit(f"{path}:{number}: {error}")
-        exclusions.append({"file": fields[0], "kind": fields[1], "pattern": pattern,
-                           "reason": " ".join(fields[3:]), "where": f"{path}:{number}",
-                           "used": 0})
+        exclusions.append({"file": match.group(1), "kind": match.group(2), "pattern": pattern,
+                           "reason": match.group(4), "where": f"{path}:{number}", "used": 0})
     return exclusions
 
 
@@ -196,8 +192,8 @@ def main():
     tests = read_list(arguments.list)
     exclusions = read_exclusions(arguments.exclusions)
     plan = read_cover_list(arguments.cover_points)
-    rtl_files = [relative(entry) for entry in open(os.path.join("rtl", "vl_top.f"))
-                 if entry.strip().endswith(".v")]
+    rtl_files = [relative(entry.strip()) for flist in ("vl_top.f", "vl_models.f")
+                 for entry in open(os.path.join("rtl", flist)) if entry.strip().endswith(".v")]
     newest_rtl = max(os.path.getmtime(file) for file in rtl_files)
 
     # every test left a coverage file and a trace
