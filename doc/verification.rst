@@ -700,7 +700,9 @@ the first cycle after a reset.
 The testbench counts the cover points below and writes each count that was
 reached into the trace as ``C cover name count``. The bound checkers add
 cover properties on the ports, which Verilator counts with
-``--coverage-user``.
+``--coverage-user``. The names the testbench counts for each row, with every
+``<reason>`` and ``<bit>`` spelled out, are listed in ``dv/cover_points.txt``,
+which ``make coverage`` reads (section 7).
 
 ==========================================  ===================================================
 Cover point                                 Reached by
@@ -781,7 +783,9 @@ case is a cover point and not a check.
 ==========
 
 ``make test-sim`` runs the list ``dv/cases/tests.txt`` in the simulator and
-``make test-verilator`` runs it in Verilator. Both call ``dv/run_tests.py``,
+``make test-verilator`` runs it in Verilator, with the coverage counting of
+section 7. A test starts as soon as the Verilator build of its parameters is
+done. Both call ``dv/run_tests.py``,
 which runs every test in its own folder, checks its trace with the model, and
 ends with one line ``N passed, N failed``. The commands of the simulator come
 from ``tools/``.
@@ -803,3 +807,70 @@ match their ports by name:
 
    bind vl_top vl_axis_chk u_axis_chk (.*);
    bind vl_top vl_apb_chk u_apb_chk (.*);
+
+7. Coverage
+===========
+
+Verilator measures line and branch coverage of the RTL and counts the cover
+properties of the bound checkers in the same run that tests the list, so
+``make test-verilator`` always builds with ``--coverage-line`` and
+``--coverage-user``. The configuration file ``dv/coverage.vlt`` turns line
+and branch counting off for every file under ``dv/``, so that only the RTL is
+instrumented. The cover properties of the checkers are still counted. Every
+test writes ``coverage.dat`` into its own folder beside its trace.
+
+``make coverage`` runs ``dv/coverage_report.py`` on the folders of the last
+``make test-verilator`` with the same ``BUILD``. It merges the coverage files
+with ``verilator_coverage`` into ``build/coverage/coverage.dat`` and
+``build/coverage/coverage.info`` (lcov), prints the line and branch figures
+of every RTL file and in total, lists the missed cover points and ends with
+``N passed, N failed`` and ``coverage PASS`` or ``coverage FAIL``. CI runs it
+after ``make test``. The option ``--uncovered`` lists every uncovered line
+and branch.
+
+7.1 Targets
+-----------
+
+The targets below are judged on the whole list. The figures of each RTL file
+are printed but not held to the threshold on their own.
+
+=============================  ==============================================
+Figure                         Target
+=============================  ==============================================
+RTL lines                      90 % or more of the lines not excluded
+RTL branches                   90 % or more of the branches not excluded
+checker cover properties       every property, in every instance, hit
+plan cover points              every name of ``dv/cover_points.txt`` counted
+                               in at least one trace
+=============================  ==============================================
+
+A line is a source line of a statement block that Verilator counts, and it is
+covered when any instance of its module in any build has run it. A branch is
+one side of an ``if``. The arms of a ``case`` count as lines. Continuous
+assignments carry no point.
+
+The report fails when a test of the list has left no ``coverage.dat`` or
+trace, when a coverage file is older than the newest RTL file, when a line
+of the merged file or a ``C cover`` record cannot be read, when
+``verilator_coverage`` cannot run, and when an exclusion matches no point. A
+known failure of the list counts like any other test, because only its
+model check fails.
+
+7.2 Exclusions
+--------------
+
+Every point left out of the figures is named in
+``dv/coverage_exclusions.txt``, by file, point kind and a pattern of its
+source line, with the reason. Only the generated constant tables and points
+that no traffic can reach within a test are excluded. A point that a test can
+reach is covered by a test instead.
+
+7.3 Not measured
+----------------
+
+Toggle, expression and state-machine coverage are not measured. The unit
+testbenches of ``make test-unit``, the target runs of ``make targets`` and
+the runs in the team's simulator count no coverage, so a point reached only
+there (the failed solve of the Newton engine) is excluded with its reason.
+The testbench and the checkers are not measured themselves.
+
