@@ -240,6 +240,9 @@ def main():
     totals = [0, 0, 0, 0]
     for file in sorted(files, key=lambda name: os.path.basename(name)):
         lines, branches = files[file]
+        if not lines and not branches:
+            print(f"{os.path.basename(file):34s} {'every point excluded':>15s}")
+            continue
         figures = [sum(lines.values()), len(lines), sum(branches.values()), len(branches)]
         totals = [total + figure for total, figure in zip(totals, figures)]
         print(f"{os.path.basename(file):34s} {figures[0]:7d}/{figures[1]:<7d} "
