@@ -861,16 +861,17 @@ model check fails.
 
 Every point left out of the figures is named in
 ``dv/coverage_exclusions.txt``, by file, point kind and a pattern of its
-source line, with the reason. Only the generated constant tables and points
-that no traffic can reach within a test are excluded. A point that a test can
-reach is covered by a test instead.
+source line, with the reason. Only the generated constant tables, the
+constant functions evaluated at elaboration and the counter saturation behind
+``STATUS.CNT_OVF`` (2^31 events) are excluded. A point that a test can reach
+is covered by a test instead.
 
 7.3 Not measured
 ----------------
 
 Toggle, expression and state-machine coverage are not measured. The unit
 testbenches of ``make test-unit``, the target runs of ``make targets`` and
-the runs in the team's simulator count no coverage, so a point reached only
-there (the failed solve of the Newton engine) is excluded with its reason.
-The testbench and the checkers are not measured themselves.
+the runs in the simulator count no coverage. A point reached only there, such
+as the failed solve of the Newton engine, is not excluded and counts as
+uncovered. The testbench and the checkers are not measured themselves.
 

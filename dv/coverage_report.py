@@ -27,7 +27,7 @@ from run_tests import read_list  # noqa: E402
 COVERAGE_FILE = "coverage.dat"
 TRACE_FILE = "trace.txt"
 POINT_KINDS = ("line", "branch", "user")
-EXCLUSION_KINDS = ("line", "branch", "if", "else", "all")
+EXCLUSION_KINDS = ("line", "branch", "if", "else", "all", "function")
 
 
 class Failures:
@@ -128,11 +128,26 @@ def point_lines(fields):
     return lines or {int(fields["l"])}
 
 
-def excluded_by(exclusion, file, kind, side, text):
+def function_lines(exclusion, source):
+    """Lines from each function header the pattern matches to its endfunction."""
+    lines, inside = set(), False
+    for number, text in enumerate(source, 1):
+        if not inside and re.match(r"\s*function\b", text) and exclusion["pattern"].search(text):
+            inside = True
+        if inside:
+            lines.add(number)
+            inside = not re.match(r"\s*endfunction\b", text)
+    return lines
+
+
+def excluded_by(exclusion, file, kind, side, number, source):
     if not fnmatch.fnmatch(file, exclusion["file"]):
         return False
+    if exclusion["kind"] == "function":
+        return number in function_lines(exclusion, source)
     if exclusion["kind"] not in ("all", kind, side):
         return False
+    text = source[number - 1] if number <= len(source) else ""
     return exclusion["pattern"].search(text) is not None
 
 
@@ -149,10 +164,9 @@ def collect_rtl(points, exclusions):
             continue
         if file not in sources:
             sources[file] = open(os.path.join(ROOT, file), errors="replace").read().splitlines()
-        text = sources[file][int(fields["l"]) - 1] if int(fields["l"]) <= len(sources[file]) else ""
         side = fields.get("o", "")
         matched = [exclusion for exclusion in exclusions
-                   if excluded_by(exclusion, file, kind, side, text)]
+                   if excluded_by(exclusion, file, kind, side, int(fields["l"]), sources[file])]
         for exclusion in matched:
             exclusion["used"] += 1
         lines, branches = files.setdefault(file, ({}, {}))
