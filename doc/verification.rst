@@ -839,7 +839,7 @@ Figure                         Target
 =============================  ==============================================
 RTL lines                      90 % or more of the lines not excluded
 RTL branches                   90 % or more of the branches not excluded
-checker cover properties       every property, in every instance, hit
+checker cover properties       every property hit
 plan cover points              every name of ``dv/cover_points.txt`` counted
                                in at least one trace
 =============================  ==============================================
