@@ -846,15 +846,15 @@ plan cover points              every name of ``dv/cover_points.txt`` counted
 
 A line is a source line of a statement block that Verilator counts, and it is
 covered when any instance of its module in any build has run it. A branch is
-one side of an ``if``. The arms of a ``case`` count as lines. Continuous
-assignments carry no point.
+one side of an ``if`` or of a conditional operator. The arms of a ``case``
+count as lines. Continuous assignments carry no line point.
 
 The report fails when a test of the list has left no ``coverage.dat`` or
 trace, when a coverage file is older than the newest RTL file, when a line
 of the merged file or a ``C cover`` record cannot be read, when
 ``verilator_coverage`` cannot run, and when an exclusion matches no point. A
-known failure of the list counts like any other test, because only its
-model check fails.
+test named in the known-failure list counts like any other, provided it has
+left its coverage file.
 
 7.2 Exclusions
 --------------
@@ -864,7 +864,7 @@ Every point left out of the figures is named in
 source line, with the reason. Only the generated constant tables, the
 constant functions evaluated at elaboration and the counter saturation behind
 ``STATUS.CNT_OVF`` (2^31 events) are excluded. A point that a test can reach
-is covered by a test instead.
+is never excluded, and it counts as uncovered until a test reaches it.
 
 7.3 Not measured
 ----------------
