@@ -2,16 +2,7 @@
 # ============================================================================
 # coverage_report.py : RTL line, branch and cover-point report
 # ============================================================================
-"""Merge the coverage files of a Verilator test run and judge them.
-
-Every test of the list must have left coverage.dat and trace.txt in its own
-folder under --runs. The files are merged with verilator_coverage. Line and
-branch points of the RTL are counted per file and in total, less the points
-named in the exclusions file, and must reach the thresholds. Every cover
-property of the bound checkers must be hit, and every cover point of the
-plan list must be counted in some trace. Anything missing or unreadable is a
-failure.
-"""
+"""Merge the coverage files of a Verilator test run and judge them."""
 
 import argparse
 import fnmatch
