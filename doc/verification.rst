@@ -770,7 +770,9 @@ the first cycle after a reset.
 The testbench counts the cover points below and writes each count that was
 reached into the trace as ``C cover name count``. The bound checkers add
 cover properties on the ports, which Verilator counts with
-``--coverage-user``.
+``--coverage-user``. The names the testbench counts for each row, with every
+``<reason>`` and ``<bit>`` spelled out, are listed in ``dv/cover_points.txt``,
+which ``make coverage`` reads (section 7).
 
 ==========================================  ===================================================
 Cover point                                 Reached by
@@ -858,7 +860,9 @@ checks it.
 ==========
 
 ``make test-sim`` runs the list ``dv/cases/tests.txt`` in the simulator and
-``make test-verilator`` runs it in Verilator. Both call ``dv/run_tests.py``,
+``make test-verilator`` runs it in Verilator, with the coverage counting of
+section 7. A test starts as soon as the Verilator build of its parameters is
+done. Both call ``dv/run_tests.py``,
 which runs every test in its own folder, checks its trace with the model, and
 ends with one line ``N passed, N failed``. The commands of the simulator come
 from ``tools/``.
@@ -929,7 +933,74 @@ The test passes only when the simulator exits without error and prints
 ``TEST xstart PASS``. It does not check ``prdata`` outside the reads, the DAC
 samples or any internal state.
 
-7. Formal proofs
+7. Coverage
+===========
+
+Verilator measures line and branch coverage of the RTL and counts the cover
+properties of the bound checkers in the same run that tests the list, so
+``make test-verilator`` always builds with ``--coverage-line`` and
+``--coverage-user``. The configuration file ``dv/coverage.vlt`` turns line
+and branch counting off for every file under ``dv/``, so that only the RTL is
+instrumented. The cover properties of the checkers are still counted. Every
+test writes ``coverage.dat`` into its own folder beside its trace.
+
+``make coverage`` runs ``dv/coverage_report.py`` on the folders of the last
+``make test-verilator`` with the same ``BUILD``. It merges the coverage files
+with ``verilator_coverage`` into ``build/coverage/coverage.dat`` and
+``build/coverage/coverage.info`` (lcov), prints the line and branch figures
+of every RTL file and in total, lists the missed cover points and ends with
+``N passed, N failed`` and ``coverage PASS`` or ``coverage FAIL``. CI runs it
+after ``make test``. The option ``--uncovered`` lists every uncovered line
+and branch.
+
+7.1 Targets
+-----------
+
+The targets below are judged on the whole list. The figures of each RTL file
+are printed but not held to the threshold on their own.
+
+=============================  ==============================================
+Figure                         Target
+=============================  ==============================================
+RTL lines                      90 % or more of the lines not excluded
+RTL branches                   90 % or more of the branches not excluded
+checker cover properties       every property hit
+plan cover points              every name of ``dv/cover_points.txt`` counted
+                               in at least one trace
+=============================  ==============================================
+
+A line is a source line of a statement block that Verilator counts, and it is
+covered when any instance of its module in any build has run it. A branch is
+one side of an ``if`` or of a conditional operator. The arms of a ``case``
+count as lines. Continuous assignments carry no line point.
+
+The report fails when a test of the list has left no ``coverage.dat`` or
+trace, when a coverage file is older than the newest RTL file, when a line
+of the merged file or a ``C cover`` record cannot be read, when
+``verilator_coverage`` cannot run, and when an exclusion matches no point. A
+test named in the known-failure list counts like any other, provided it has
+left its coverage file.
+
+7.2 Exclusions
+--------------
+
+Every point left out of the figures is named in
+``dv/coverage_exclusions.txt``, by file, point kind and a pattern of its
+source line, with the reason. Only the generated constant tables, the
+constant functions evaluated at elaboration and the counter saturation behind
+``STATUS.CNT_OVF`` (2^31 events) are excluded. A point that a test can reach
+is never excluded, and it counts as uncovered until a test reaches it.
+
+7.3 Not measured
+----------------
+
+Toggle, expression and state-machine coverage are not measured. The unit
+testbenches of ``make test-unit``, the target runs of ``make targets`` and
+the runs in the simulator count no coverage. A point reached only there, such
+as the failed solve of the Newton engine, is not excluded and counts as
+uncovered. The testbench and the checkers are not measured themselves.
+
+8. Formal proofs
 ================
 
 ``make formal`` proves the ownership, allocation, commit, counter and progress
@@ -946,7 +1017,7 @@ parallel, ``JOBS`` at a time, prints one line per property with its result, proo
 and run time, ends with ``N passed, N failed`` and exits nonzero on any
 failure.
 
-7.1 Harnesses
+8.1 Harnesses
 -------------
 
 Every harness applies reset in its first cycle only. The harnesses are listed
@@ -979,7 +1050,7 @@ checker asserts it in every simulation (``vl_seq_chk``, ``vl_cpg_chk``,
 directly (underflow, unserved peaks, limiter clips and capture rejects). The
 other five share the same counter logic.
 
-7.2 Properties
+8.2 Properties
 --------------
 
 The proved properties are listed below. Each is also written as a concurrent
@@ -1043,7 +1114,7 @@ Every proof was also run once on a copy of the tree with a one-line fault in
 the unit it covers (14 faults, one per proof). None passed: eight ended with a
 counterexample and six undecided, which ``make formal`` counts as failures.
 
-7.3 Results
+8.3 Results
 -----------
 
 The results of ``make formal JOBS=2`` are listed below.
@@ -1071,7 +1142,7 @@ All 14 proofs passed in 45 s of wall-clock time. A k-induction depth is the
 induction length that sby reports. The budget of each proof in
 ``dv/formal/proofs.txt`` is 120 to 240 s.
 
-7.4 Limits
+8.4 Limits
 ----------
 
 The proofs leave out the following:
@@ -1084,14 +1155,14 @@ The proofs leave out the following:
   proof checks an arithmetic result.
 * ``vl_nwt``, ``vl_cap`` and the fair-share synthesis time appear only as
   assumptions, which their bound checkers assert in simulation.
-* The default build. The proofs run at the sizes of section 7.1 only. The
+* The default build. The proofs run at the sizes of section 8.1 only. The
   frame length is proved at 2^10 only, which gives the most frame starts
   inside the synthesis bound, and ``a_commit_bound`` checks the bound at every
   frame length in simulation.
 * The 31-bit counters. The counter logic is proved at ``COUNT_W`` 4, and the
   overflow of the full width is not reached in simulation (section 5).
 
-8. Layout and equivalence
+9. Layout and equivalence
 =========================
 
 The full-size design holds about 655,000 cells after synthesis. A design past
@@ -1102,7 +1173,7 @@ the macros of the platform, and its routed netlist is proved equal to its
 RTL by the equivalence checker. ``make pnr`` runs outside CI. The commands of
 the synthesis, layout and equivalence tools come from ``tools/``.
 
-8.1 Units and sizes
+9.1 Units and sizes
 -------------------
 
 Each unit is laid out once, at the parameters of the default build
@@ -1141,7 +1212,7 @@ and ``fakeregfile_128x64``, which are placed as macros with a 2 um halo. The
 platform gives them one typical-corner model, which stands in at both
 corners.
 
-8.2 Constraints and pass criteria
+9.2 Constraints and pass criteria
 ---------------------------------
 
 The unit SDC (``syn/vl_unit.sdc``) keeps the clock and port budgets of the
@@ -1184,7 +1255,7 @@ The report prints, for each unit, the cells (without fill and tap cells),
 the area, the worst setup and hold slack at each corner, the unrouted nets,
 the DRC count, the equivalence result and the run time.
 
-8.3 What is left out
+9.3 What is left out
 --------------------
 
 The top level itself (``vl_top``: the reset synchronizer, the glue between
