@@ -210,6 +210,10 @@ def run(arguments):
         if "BUILD-ERROR" in log:
             print(f"{row['id']} BUILD-ERROR {row['file']}:{row['line']}")
             broken += 1
+        elif "timed out" in log:
+            # a wall-clock time-out is no kill, only the testbench's watchdog is
+            print(f"{row['id']} TIMEOUT {row['file']}:{row['line']}")
+            broken += 1
         elif result.returncode != 0:
             print(f"{row['id']} killed by {row['test']}")
             killed += 1
