@@ -58,7 +58,9 @@ DR-12   A frame measured under the old bank drives a  low        Update only fro
         second weight step                                       under the latest bank, after a settle
                                                                  (section 5.6)
 DR-13   A counter clear in the same cycle as an       low        The increment survives the clear, and a sticky  ``cnt_collide`` (a clear inside a run of
-        increment loses a count                                  overflow bit records saturation (section 8.2)   underflow increments)
+        increment loses a count                                  overflow bit records saturation (section 8.2)   underflow increments), ``make formal``
+                                                                                                                 (``seq_cnt_clear``, ``seq_cnt_saturate``
+                                                                                                                 at a counter width of 4)
 DR-14   Target measurements need millions of cycles,  low        ``make test`` runs shortened tests, and a       ``make targets`` (``adapt_target``,
         too long for CI                                          separate target runs the full measurements      ``iter_cycles``, ``adapt_fresh_full``,
                                                                                                                  ``fsc_papr_long``)
@@ -75,17 +77,22 @@ or section 7.
 ID      Failing case                                  Severity   Fix                                             Test or run
 ======  ============================================  =========  ==============================================  ==========================================
 R2-1    A rejected reference capture holds the CFR    high       Release the hold on every rejected reference    ``adapt_gap`` (rejection, retry, hold
-        state for good, so fair-share control stops              capture and take it again when the next one     through the pair). No CFR change fell in
-        while the feedback is lost                               starts                                          the released interval, so the release
-                                                                                                                 itself is not yet observed
+        state for good, so fair-share control stops              capture and take it again when the next one     through the pair), ``adapt_release_raise``,
+        while the feedback is lost                               starts                                          ``adapt_release_weight`` and
+                                                                                                                 ``adapt_release_commit`` (a threshold
+                                                                                                                 raise, a weight update and a carrier
+                                                                                                                 commit applied between the rejected
+                                                                                                                 capture and its retry, and the next pair
+                                                                                                                 judged by the rule)
 R2-2    A host swap during the engine's candidate     high       A swap is accepted only with ADAPT_EN clear,    ``coef``, ``adapt_host``
         write installs a half-written bank, and a                the engine idle and the idle bank loaded by
         swap after a rollback installs the rejected              the host since the engine last wrote it
         candidate
 R2-3    With one narrow carrier the correlation peak  medium     Fit the feedback to ``u``, its first            ``adapt_step_offc`` (off-centre carrier,
         is biased by half a sample, so the rollback              difference and ``|u|^2 u`` jointly by least     ``ADP_DELAY`` within 0.15 sample),
-        decision is random                                       squares and repeat the interpolation with the   ``adapt_narrow``. The centred narrow
-                                                                 clamped step, up to four passes (section 7.2)   carrier still misses (known issue)
+        decision is random                                       squares and repeat the interpolation with the   ``adapt_narrow``, ``adapt_delay`` (plant
+                                                                 clamped step, up to four passes (section 7.2)   delay beyond either end of the lag range,
+                                                                                                                 ``ADP_DELAY`` saturated at both limits)
 R2-4    Input power falls between the two captures    high       Compare the input powers of the pair first and  ``adapt_power`` (a 3 dB step between the
         of a pair, so a worse set measures better                repeat the pair past a drive change of 1/8;     captures of a pair). The quarter-margin
                                                                  the rule inside that bound is T3-1              bound of the first fix is replaced by T3-1
