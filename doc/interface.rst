@@ -264,7 +264,9 @@ carrier, shifted to the carrier frequency. The weight of a carrier sets how
 much of the removed peak energy lands in its band. The fair-share controller
 measures, frame by frame, the noise that CFR puts into each carrier and
 steers the weights so that every carrier's estimated EVM is the same fraction
-of its budget. It raises the threshold when a carrier would exceed its budget.
+of its budget. The budget is a limit. The controller raises the threshold
+once a carrier's estimate comes within a guard of its budget, and lowers it
+again only when every carrier lies well below its budget.
 
 5.1 Weights
 -----------
@@ -402,6 +404,8 @@ carrier order), for each enabled carrier ``c`` of class ``k``:
 * noise ``N_c = fl(A_r[c]) * 2^(7-k) * Kc[k]``,
 * allowance ``Q_c = S_c * b_c * b_c`` with ``b_c = fl(B_c) * 2^-16`` and
   ``B_c`` the budget in force,
+* raise level ``R_c = Q_c * r`` and lower level ``L_c = Q_c * l``, with
+  ``r = fl(RAISE) * 2^-16`` and ``l = fl(LOWER) * 2^-16`` from ``FSC_GUARD``,
 
 where ``fl`` converts an integer to binary32. The scale by ``2^(7-k)`` makes
 the sums of every class count per slot.
@@ -414,25 +418,37 @@ with ``FRAME_LOG2`` in force when the frame started. A silent carrier sets
 live. When no carrier is live, nothing else happens. Otherwise, with
 ``SQ = sum Q_c`` and ``SN = sum N_c`` over the live carriers:
 
-* a live carrier is over budget when ``N_c > Q_c`` and has margin when
-  ``2 * N_c <= Q_c``,
+* a live carrier is over its raise level when ``N_c > R_c`` and has margin
+  when ``N_c <= L_c``,
 * a live carrier is over its share when ``N_c * SQ > SN * Q_c``.
+
+``RAISE`` and ``LOWER`` are fractions of the allowance, that is of the
+squared budget. The reset values 0xB53C and 0x5AD5 put the raise level
+1.5 dB and the lower level 4.5 dB below the budget, in EVM. The raise guard
+covers the error of the estimate against a matched filter (up to 0.3 dB at
+the constants of section 5.4) and the scatter of the noise between the
+frames that one update stands for. The further 3 dB keep a threshold that was
+just raised from being lowered by the next frame. ``LOWER`` must be below
+``RAISE``, because a raise takes precedence over a lowering.
 
 The threshold in force is ``T = min(0xFFFF, THRESH + O)``, with ``O`` an
 offset that reset clears and a commit keeps. The raise test uses the
 ``THRESH`` of the context in force from ``F'`` (the previous value when
 ``F'`` is held), and ``FSC_CFG`` and ``FSC_THR`` as sampled at the decision
-edge, so a write that completes at that edge is seen by the next decision. When a live carrier is over budget and
+edge, so a write that completes at that edge is seen by the next decision.
+``FSC_GUARD`` is read while the frame is evaluated, at an edge after ``F'``
+and before the decision edge, so a write in that span applies from this
+decision or the next one. When a live carrier is over its raise level and
 ``THRESH + O + THR_STEP <= THR_MAX``, the update raises the threshold,
-``O = O + THR_STEP``, sets ``STATUS.THR_RAISED`` and keeps the weights.
-Otherwise it steps the weights, and when ``O > 0`` and every live carrier has
-margin it also lowers the threshold, ``O = max(0, O - THR_STEP)``. A weight
-step forms ``v_c = w_c * (256 - WEIGHT_STEP)`` for a live carrier over its
+``O = O + THR_STEP``, and sets ``STATUS.THR_RAISED``. Otherwise, when
+``O > 0`` and every live carrier has margin, it lowers the threshold,
+``O = max(0, O - THR_STEP)``. In every other case ``O`` is kept. Every
+update also steps the weights, so a raise does not hold up the sharing. A
+weight step forms ``v_c = w_c * (256 - WEIGHT_STEP)`` for a live carrier over its
 share, ``v_c = w_c * (256 + WEIGHT_STEP)`` for another live carrier and
 ``v_c = 256 * w_c`` for a silent carrier, each raised to at least 512, and
-``v_c = 0`` for a disabled carrier, and normalizes them (section 5.1). Either
-way the update ends in a synthesis with the registers in force (section
-5.2). The floor of 512 keeps every enabled weight at 1 LSB or more after
+``v_c = 0`` for a disabled carrier, and normalizes them (section 5.1). The
+update ends in a synthesis with the registers in force (section 5.2). The floor of 512 keeps every enabled weight at 1 LSB or more after
 normalization, because a weight at zero could no longer be moved by a
 multiplicative step.
 
@@ -816,6 +832,8 @@ Addr     Name          Access  Reset         Fields
 0x02C    FSC_CFG       RW      0x01000108    [7:0] WEIGHT_STEP (Q0.8), [8] FSC_EN,
                                              [31:16] SIGNAL_FLOOR
 0x030    FSC_THR       RW      0x7FFF0100    [15:0] THR_STEP, [31:16] THR_MAX
+0x034    FSC_GUARD     RW      0x5AD5B53C    [15:0] RAISE (Q0.16), [31:16] LOWER
+                                             (Q0.16), fractions of the allowance
 0x040    ADP_CFG       RW      0x0CCD4000    [15:0] MU (Q1.15), [31:16] MARGIN (Q0.16)
 0x044    ADP_LAMBDA    RW      0x00008000    [23:0] LAMBDA (Q0.24), floor 0x008000
 0x048    ADP_SCHED     RW      0x00040201    [7:0] CAPTURE_INTERVAL (frames),
@@ -1080,6 +1098,8 @@ binary32 with one multiplier and one adder, and raises ``ctl_done`` within
 1,024 cycles of ``meas_done`` (a ``meas_done`` that arrives first restarts
 the evaluation from the new sums) with the per-carrier flags ``ctl_live``,
 ``ctl_silent``, ``ctl_over_share``, the summary flags ``ctl_over_budget``
-and ``ctl_margin``, and the ``SHARE`` values ``ctl_share``. ``vl_fsc`` decides
+(a live carrier over its raise level) and ``ctl_margin`` (every live carrier
+at or below its lower level), and the ``SHARE`` values ``ctl_share``. It reads
+``FSC_GUARD`` while it evaluates. ``vl_fsc`` decides
 whether the frame is used, steps and normalizes the weights, updates ``O``,
 and starts the synthesis.

@@ -550,9 +550,9 @@ check the update timing of section 5.6:
 * the frame that decided an update began no earlier than the frame start that
   applied the previous one, and with frames of 4,096 slots or more updates
   apply at least two frames apart,
-* a raise keeps every weight and moves the threshold by exactly ``THR_STEP``,
-  a step moves each weight of 256 or more by at most one step factor, and
-  the weights add up to between ``16384 - n + 1`` and 16384.
+* a raise moves the threshold by exactly ``THR_STEP``, every update moves
+  each weight of 256 or more by at most one step factor, and the weights add
+  up to between ``16384 - n + 1`` and 16384.
 
 After each decision the test places an ``M`` record (``frameN``) on the
 counted slots of the used frame and reads every ``SHARE``. The check compares
@@ -660,7 +660,9 @@ test-unit``), because its flags and ``SHARE`` values depend on rounding at
 edges that frame sums from the top level reach only by chance. A NumPy
 script (``dv/unit/vl_fsc_ctl_vectors.py``) evaluates each case in binary32
 from the specification and writes the sums, budgets, floor and expected
-results into ``build/unit``. The expected ``SHARE`` fields are the exact
+results into ``build/unit``. Most cases take the reset value of
+``FSC_GUARD``, the others random or extreme guard fields (zero, 0xFFFF, a
+lower level above the raise level). The expected ``SHARE`` fields are the exact
 truncated values of the binary32 operands.
 
 Builds with 8, 3 and 1 carriers run side by side from the same inputs. Every
@@ -680,8 +682,8 @@ Group             Stimulus
 ``all_silent``    Every enabled carrier silent, so no carrier is live.
 ``zero_sums``     Zero noise, zero signal or both, with a zero floor.
 ``classes``       Every class on every carrier position.
-``budget_edges``  ``N_c == Q_c`` exactly, or the nearest noise sum above it.
-``margin_edges``  ``2*N_c == Q_c`` exactly, or the nearest noise sum above it.
+``budget_edges``  ``N_c == R_c`` exactly, or the nearest noise sum above it.
+``margin_edges``  ``N_c == L_c`` exactly, or the nearest noise sum above it.
 ``restart``       A second ``meas_done`` during the evaluation of random sums. Only the second
                   evaluation may end in ``ctl_done``.
 ``one_carrier``   One enabled carrier among eight or three.

@@ -71,6 +71,7 @@ module vl_top #(
   wire [15:0]                reg_lim_level;
   wire [31:0]                reg_fsc_cfg;
   wire [31:0]                reg_fsc_thr;
+  wire [31:0]                reg_fsc_guard;
   wire [31:0]                reg_adp_cfg;
   wire [23:0]                reg_adp_lambda;
   wire [31:0]                reg_adp_sched;
@@ -366,6 +367,7 @@ module vl_top #(
       .reg_frame_log2   (reg_frame_log2),
       .reg_fsc_cfg      (reg_fsc_cfg),
       .reg_fsc_thr      (reg_fsc_thr),
+      .reg_fsc_guard    (reg_fsc_guard),
       .reg_cmd_commit   (reg_cmd_commit),
       .reg_sh_freq      (reg_sh_freq),
       .reg_sh_class     (reg_sh_class),
@@ -565,6 +567,7 @@ module vl_top #(
       .reg_lim_level     (reg_lim_level),
       .reg_fsc_cfg       (reg_fsc_cfg),
       .reg_fsc_thr       (reg_fsc_thr),
+      .reg_fsc_guard     (reg_fsc_guard),
       .reg_adp_cfg       (reg_adp_cfg),
       .reg_adp_lambda    (reg_adp_lambda),
       .reg_adp_sched     (reg_adp_sched),

@@ -22,6 +22,7 @@
 #define VL_ADDR_STATE           0x028u
 #define VL_ADDR_FSC_CFG         0x02Cu
 #define VL_ADDR_FSC_THR         0x030u
+#define VL_ADDR_FSC_GUARD       0x034u
 #define VL_ADDR_ADP_CFG         0x040u
 #define VL_ADDR_ADP_LAMBDA      0x044u
 #define VL_ADDR_ADP_SCHED       0x048u
@@ -225,6 +226,10 @@
 #define VL_THR_MAX_SHIFT        16u
 #define VL_THR_MAX_MASK         0xFFFF0000u
 
+#define VL_RAISE_MASK           0x0000FFFFu
+#define VL_LOWER_SHIFT          16u
+#define VL_LOWER_MASK           0xFFFF0000u
+
 #define VL_MU_MASK              0x0000FFFFu
 #define VL_MARGIN_SHIFT         16u
 #define VL_MARGIN_MASK          0xFFFF0000u
@@ -278,6 +283,8 @@
 #define VL_WINDOW_RESET         4u
 #define VL_LIMIT_RESET          0x7FFFu
 #define VL_FRAME_RESET          15u
+#define VL_RAISE_RESET          0xB53Cu
+#define VL_LOWER_RESET          0x5AD5u
 
 #define VL_RESET_FRAME          0x0000000Fu
 #define VL_RESET_CFR_CFG        0x00044000u
@@ -288,6 +295,7 @@
 #define VL_RESET_STATE          0x00000000u
 #define VL_RESET_FSC_CFG        0x01000108u
 #define VL_RESET_FSC_THR        0x7FFF0100u
+#define VL_RESET_FSC_GUARD      0x5AD5B53Cu
 #define VL_RESET_ADP_CFG        0x0CCD4000u
 #define VL_RESET_ADP_LAMBDA     0x00008000u
 #define VL_RESET_ADP_SCHED      0x00040201u

@@ -117,6 +117,9 @@ class Evaluation:
         self.uncovered.extend((edge, "FSC_CFG or FSC_THR written at the decision edge %d, "
                                "so either value may be used" % edge)
                               for edge in self.decision_writes[:1])
+        self.uncovered.extend((edge, "FSC_GUARD written while the frame decided at edge %d "
+                               "was evaluated, so either value may be used" % edge)
+                              for edge in self.guard_writes[:1])
         if not control.hold_known and control.adapt_start is not None:
             late = [update for update in control.updates
                     if update.apply_edge >= control.adapt_start and update.discard_edge is None]
@@ -170,6 +173,7 @@ class Evaluation:
         fresh = False
         self.used_frames = []
         self.decision_writes = []
+        self.guard_writes = []
 
         starts = [0] + control.frames.starts(1, slots)
         for frame, next_frame in zip(starts, starts[1:]):
@@ -231,12 +235,19 @@ class Evaluation:
         sums = measure_frame(x_i, x_q, removed_i, removed_q, carriers)
         fsc_cfg = self.setting_at(control.fsc_cfg, decision_edge)
         fsc_thr = self.setting_at(control.fsc_thr, decision_edge)
+        # The evaluation reads FSC_GUARD at an edge after F' that the
+        # specification leaves open, so a write in that span is not judged.
+        fsc_guard = control.fsc_guard.at(decision_edge - 1)
+        if control.fsc_guard.at(next_frame) != fsc_guard:
+            self.guard_writes.append(decision_edge)
         context = control.frame_contexts_at(next_frame)
         settings = {
             "floor": fsc_cfg >> 16,
             "weight_step": fsc_cfg & 0xFF,
             "thr_step": fsc_thr & 0xFFFF,
             "thr_max": fsc_thr >> 16,
+            "raise": fsc_guard & 0xFFFF,
+            "lower": fsc_guard >> 16,
             "log2": control.frames.timeline.at(frame - 2),
             "thresh": context[8],
             "offset": state.offset,

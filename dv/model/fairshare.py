@@ -172,6 +172,8 @@ class Decision:
         self.signal = [None] * count
         self.noise = [None] * count
         self.allowance = [None] * count
+        self.raise_level = [None] * count
+        self.lower_level = [None] * count
         self.share = [None] * count
         self.update = False
         self.raised = False
@@ -187,11 +189,14 @@ class Decision:
 def decide(carriers, weights, sums, settings):
     """Evaluate a used frame.
 
-    settings: dict with floor, log2, weight_step, thr_step, thr_max, thresh, offset.
+    settings: dict with floor, log2, weight_step, thr_step, thr_max, raise, lower,
+    thresh, offset.
     """
     decision = Decision(carriers)
     decision.offset = settings["offset"]
     floor = fmul(from_int(settings["floor"]), power_of_two(settings["log2"] + 8))
+    raise_fraction = fmul(from_int(settings["raise"]), power_of_two(-16))
+    lower_fraction = fmul(from_int(settings["lower"]), power_of_two(-16))
     for carrier, (enabled, _, pulse_class, budget) in enumerate(carriers):
         if not enabled:
             continue
@@ -204,6 +209,8 @@ def decide(carriers, weights, sums, settings):
         decision.signal[carrier] = signal
         decision.noise[carrier] = noise
         decision.allowance[carrier] = allowance
+        decision.raise_level[carrier] = fmul(allowance, raise_fraction)
+        decision.lower_level[carrier] = fmul(allowance, lower_fraction)
         if signal < floor:
             decision.silent[carrier] = True
         else:
@@ -226,8 +233,8 @@ def decide(carriers, weights, sums, settings):
             continue
         noise = decision.noise[carrier]
         allowance = decision.allowance[carrier]
-        decision.over_budget[carrier] = bool(noise > allowance)
-        decision.margin[carrier] = bool(fmul(F32(2.0), noise) <= allowance)
+        decision.over_budget[carrier] = bool(noise > decision.raise_level[carrier])
+        decision.margin[carrier] = bool(noise <= decision.lower_level[carrier])
         decision.over_share[carrier] = bool(fmul(noise, total_allowance)
                                             > fmul(total_noise, allowance))
         decision.share[carrier] = (ratio(noise, total_noise),
@@ -239,10 +246,8 @@ def decide(carriers, weights, sums, settings):
     if any(decision.over_budget) and settings["thresh"] + offset + step <= settings["thr_max"]:
         decision.raised = True
         decision.offset = offset + step
-        decision.weights = list(weights)
-        return decision
-    if offset > 0 and all(decision.margin[carrier] for carrier in range(len(carriers))
-                          if decision.live[carrier]):
+    elif offset > 0 and all(decision.margin[carrier] for carrier in range(len(carriers))
+                            if decision.live[carrier]):
         decision.lowered = True
         decision.offset = max(0, offset - step)
     weight_step = settings["weight_step"]

@@ -27,6 +27,7 @@ ADDR_IRQ_EN = 0x024
 ADDR_STATE = 0x028
 ADDR_FSC_CFG = 0x02C
 ADDR_FSC_THR = 0x030
+ADDR_FSC_GUARD = 0x034
 ADDR_ADP_CFG = 0x040
 ADDR_ADP_LAMBDA = 0x044
 ADDR_ADP_SCHED = 0x048
@@ -66,6 +67,7 @@ PLAIN_REGISTERS = {
     ADDR_IRQ_EN:     ("IRQ_EN",     0x00000000, 0x00003FFF),
     ADDR_FSC_CFG:    ("FSC_CFG",    0x01000108, 0xFFFF01FF),
     ADDR_FSC_THR:    ("FSC_THR",    0x7FFF0100, 0xFFFFFFFF),
+    ADDR_FSC_GUARD:  ("FSC_GUARD",  0x5AD5B53C, 0xFFFFFFFF),
     ADDR_ADP_CFG:    ("ADP_CFG",    0x0CCD4000, 0xFFFFFFFF),
     ADDR_ADP_LAMBDA: ("ADP_LAMBDA", 0x00008000, 0x00FFFFFF),
     ADDR_ADP_SCHED:  ("ADP_SCHED",  0x00040201, 0x00FFFFFF),
@@ -443,6 +445,7 @@ class ControlModel:
         self.cfr_cfg = Timeline(PLAIN_REGISTERS[ADDR_CFR_CFG][1])
         self.fsc_cfg = Timeline(PLAIN_REGISTERS[ADDR_FSC_CFG][1])
         self.fsc_thr = Timeline(PLAIN_REGISTERS[ADDR_FSC_THR][1])
+        self.fsc_guard = Timeline(PLAIN_REGISTERS[ADDR_FSC_GUARD][1])
         self.frames = FrameClock(frame_timeline(records))
         self.commits = []
         self.swaps = []
@@ -678,6 +681,8 @@ class ControlModel:
             self.fsc_cfg.add(edge, value)
         elif addr == ADDR_FSC_THR:
             self.fsc_thr.add(edge, value)
+        elif addr == ADDR_FSC_GUARD:
+            self.fsc_guard.add(edge, value)
         elif addr == ADDR_LIM_CFG and old != value:
             self.changes.append((edge, "limit", value))
 

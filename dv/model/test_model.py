@@ -129,7 +129,7 @@ RESET_TABLE = {
     0x000: 0x564C4450, 0x004: 0x0000C478, 0x008: 0x00000001, 0x00C: 0x00000000,
     0x010: 0x0000000F, 0x014: 0x00044000, 0x018: 0x00044000, 0x01C: 0x00007FFF,
     0x020: 0x00000000, 0x024: 0x00000000, 0x028: 0x00000000, 0x02C: 0x01000108,
-    0x030: 0x7FFF0100, 0x040: 0x0CCD4000, 0x044: 0x00008000, 0x048: 0x00040201,
+    0x030: 0x7FFF0100, 0x034: 0x5AD5B53C, 0x040: 0x0CCD4000, 0x044: 0x00008000, 0x048: 0x00040201,
     0x04C: 0x00000080, 0x050: 0x80208000, 0x054: 0x00000000, 0x058: 0x00000000,
     0x05C: 0x00000000, 0x080: 0x00000000, 0x0B4: 0x00000000, 0x0B8: 0x00000000,
     0x100: 0x00000000,
@@ -162,7 +162,7 @@ def test_register_reset_values():
 
 def test_unmapped_and_read_only_give_pslverr():
     params = Params(carriers=2, order=3, memory=1)
-    records = [read(3, 0x034), read(6, 0x140), read(9, 0x404), read(10, 0x0BC),
+    records = [read(3, 0x038), read(6, 0x140), read(9, 0x404), read(10, 0x0BC),
                write(12, 0x000, 1),
                write(15, 0x10C, 1), write(18, 0x018, 1)]
     control = control_with(records, params)
@@ -1065,7 +1065,7 @@ def test_measurement_saturates_the_removed_signal():
 # Fair-share controller
 # -----------------------------------------------------------------------------
 SETTINGS = {"floor": 0, "log2": 10, "weight_step": 8, "thr_step": 0x100, "thr_max": 0x7FFF,
-            "thresh": 0x2000, "offset": 0}
+            "raise": 0xB53C, "lower": 0x5AD5, "thresh": 0x2000, "offset": 0}
 
 
 def carriers_of(classes, budgets):
@@ -1102,7 +1102,9 @@ def test_over_budget_raises_the_threshold():
     sums = sums_for(1 << 36, [1.5, 0.2], classes, budgets)
     decision = fairshare.decide(carriers_of(classes, budgets), [9000, 7384], sums, SETTINGS)
     assert decision.over_budget == [True, False] and decision.raised
-    assert decision.offset == 0x100 and decision.weights == [9000, 7384]
+    assert decision.offset == 0x100 and decision.over_share == [True, False]
+    values = [9000 * 248, 7384 * 264]
+    assert decision.weights == [value * 16384 // sum(values) for value in values]
 
 
 def test_threshold_at_its_maximum_steps_the_weights():
@@ -1118,27 +1120,61 @@ def test_threshold_at_its_maximum_steps_the_weights():
 
 def test_margin_everywhere_lowers_the_threshold():
     classes, budgets = [1, 1, 1], [3000, 3000, 3000]
-    sums = sums_for(1 << 38, [0.1, 0.4, 0.2], classes, budgets)
+    sums = sums_for(1 << 38, [0.1, 0.3, 0.2], classes, budgets)
     settings = dict(SETTINGS, offset=0x80)
     decision = fairshare.decide(carriers_of(classes, budgets), [5461, 5461, 5461], sums, settings)
     assert decision.margin == [True, True, True] and decision.lowered
     assert decision.offset == 0
     assert decision.over_share == [False, True, False]
     shares = [share for share, _ in decision.share]
-    assert shares == pytest.approx([0.1 / 0.7, 0.4 / 0.7, 0.2 / 0.7], rel=1e-3)
+    assert shares == pytest.approx([0.1 / 0.6, 0.3 / 0.6, 0.2 / 0.6], rel=1e-3)
     evm = decision.share[1][1]
-    assert evm == pytest.approx(np.sqrt(0.4) * 3000 / 65536, rel=1e-3)
-    one_short = sums_for(1 << 38, [0.1, 0.6, 0.2], classes, budgets)
+    assert evm == pytest.approx(np.sqrt(0.3) * 3000 / 65536, rel=1e-3)
+    one_short = sums_for(1 << 38, [0.1, 0.4, 0.2], classes, budgets)
     decision = fairshare.decide(carriers_of(classes, budgets), [5461, 5461, 5461], one_short,
                                 settings)
     assert not decision.lowered and decision.offset == 0x80
+
+
+def test_guard_levels_set_the_raise_and_the_lowering():
+    classes, budgets = [1, 2], [3277, 5243]
+    carriers = carriers_of(classes, budgets)
+    settings = dict(SETTINGS, offset=0x100)
+
+    # Below the budget but above the raise level of the reset guard
+    sums = sums_for(1 << 38, [0.8, 0.1], classes, budgets)
+    decision = fairshare.decide(carriers, [8192, 8192], sums, settings)
+    assert decision.over_budget == [True, False] and decision.raised
+    decision = fairshare.decide(carriers, [8192, 8192], sums, dict(settings, **{"raise": 0xFFFF}))
+    assert not decision.raised and not decision.lowered and decision.offset == 0x100
+
+    # Between the two levels nothing moves the threshold
+    sums = sums_for(1 << 38, [0.5, 0.1], classes, budgets)
+    decision = fairshare.decide(carriers, [8192, 8192], sums, settings)
+    assert not decision.raised and not decision.lowered and decision.offset == 0x100
+    decision = fairshare.decide(carriers, [8192, 8192], sums, dict(settings, lower=0x8000))
+    assert decision.lowered and decision.offset == 0
+
+    # The levels are binary32 products of the allowance, compared strictly above
+    # for a raise and at or below for a lowering
+    sums = sums_for(1 << 38, [0.3, 0.1], classes, budgets)
+    decision = fairshare.decide(carriers, [8192, 8192], sums, settings)
+    assert decision.lowered and decision.margin == [True, True]
+    noise = decision.noise[0]
+    assert decision.raise_level[0] == fairshare.fmul(decision.allowance[0],
+                                                     fairshare.F32(0xB53C / 65536.0))
+    exact = dict(settings, lower=0, **{"raise": 0})
+    decision = fairshare.decide(carriers, [8192, 8192], [(1 << 38 >> 6, 0), (1 << 38 >> 5, 0)],
+                                exact)
+    assert decision.margin == [True, True] and not decision.raised and decision.lowered
+    assert noise > 0
 
 
 def test_weight_floor_and_normalization():
     classes, budgets = [0, 3, 3], [4000, 4000, 4000]
     settings = dict(SETTINGS, floor=1)
     floor = 2 ** (10 + 8)
-    sums = sums_for(1 << 38, [0.9, 0.1], classes[:2], budgets[:2]) + [(floor // 16 - 1, 0)]
+    sums = sums_for(1 << 38, [0.6, 0.1], classes[:2], budgets[:2]) + [(floor // 16 - 1, 0)]
     decision = fairshare.decide(carriers_of(classes, budgets), [1, 0, 16382], sums, settings)
     assert decision.over_share == [True, False, False] and decision.silent[2]
     # Both live carriers are raised to the floor, the one at zero weight included.
@@ -1147,7 +1183,7 @@ def test_weight_floor_and_normalization():
     assert decision.weights[:2] == [1, 1]
 
     classes, budgets = [0, 3, 3, 3], [4000, 4000, 4000, 4000]
-    sums = sums_for(1 << 38, [0.9, 0.1, 0.1, 0.1], classes, budgets)
+    sums = sums_for(1 << 38, [0.6, 0.1, 0.1, 0.1], classes, budgets)
     weights = [1, 5461, 5461, 5461]
     decision = fairshare.decide(carriers_of(classes, budgets), weights, sums,
                                 dict(SETTINGS, weight_step=255))

@@ -371,7 +371,6 @@
   task fsc_applied(int frame, int weight[MAX_CARRIERS], bit [31:0] eff);
     int  sum = 0;
     int  live = 0;
-    bit  kept = 1'b1;
     real ratio;
     real widest = real'(256 + fsc_weight_step) / real'(256 - fsc_weight_step);
     fsc_applies++;
@@ -384,11 +383,10 @@
                          fsc_last_apply, frame));
     fsc_last_apply = frame;
 
-    // a raise keeps the weights, a step moves each by one factor at most
+    // every update moves each weight by one step factor at most
     for (int c = 0; c < num_carriers; c++) begin
       sum += weight[c];
       if (weight[c] != 0) live++;
-      if (weight[c] != fsc_weight[c]) kept = 1'b0;
       if ((weight[c] == 0) != (fsc_weight[c] == 0))
         tb_error($sformatf("frame start %0d: carrier %0d weight %0d -> %0d by an update", frame, c,
                            fsc_weight[c], weight[c]));
@@ -404,7 +402,6 @@
     if (int'(eff[15:0]) > int'(fsc_eff[15:0])) begin
       fsc_raises++;
       cover_hit("threshold raised");
-      if (!kept) tb_error($sformatf("frame start %0d: threshold raised and weights moved", frame));
       if (int'(eff[15:0]) - int'(fsc_eff[15:0]) != fsc_thr_step)
         tb_error($sformatf("frame start %0d: threshold %0d -> %0d, THR_STEP %0d", frame,
                            fsc_eff[15:0], eff[15:0], fsc_thr_step));

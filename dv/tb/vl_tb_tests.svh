@@ -1143,7 +1143,7 @@ class vl_tests extends vl_env;
     cover_hit("irq raised and cleared");
 
     // unmapped addresses
-    unmapped = '{12'h034, 12'h038, 12'h03C, 12'h070, 12'h07C, 12'h0BC, 12'h0FC, 12'h3FC, 12'h5FC,
+    unmapped = '{12'h038, 12'h03C, 12'h070, 12'h07C, 12'h0BC, 12'h0FC, 12'h3FC, 12'h5FC,
                  12'h7FC, 12'h808, 12'h80C, 12'hA00, 12'hFFC};
     unmapped.push_back(carrier_addr(num_carriers, CAR_SH_FREQ));
     unmapped.push_back(coef_addr(0, dpd_order + 1, 0));

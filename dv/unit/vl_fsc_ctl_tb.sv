@@ -44,6 +44,7 @@ module vl_fsc_ctl_tb;
   logic [                4:0] log2;
   logic [      TB_MAX*16-1:0] budget;
   logic [               15:0] signal_floor;
+  logic [               31:0] guard;
   logic [                2:0] meas_done;
 
   // ---------------------------------------------------------------------------
@@ -81,6 +82,7 @@ module vl_fsc_ctl_tb;
         .meas_log2       (log2),
         .reg_act_budget  (budget[N*16-1:0]),
         .reg_signal_floor(signal_floor),
+        .reg_fsc_guard   (guard),
         .ctl_done        (done[build]),
         .ctl_live        (dut_live),
         .ctl_silent      (dut_silent),
@@ -152,6 +154,7 @@ module vl_fsc_ctl_tb;
     logic [4:0]                 log2;
     logic [TB_MAX*16-1:0]       budget;
     logic [15:0]                signal_floor;
+    logic [31:0]                guard;
     logic [7:0]                 live;
     logic [7:0]                 silent;
     logic [7:0]                 over_share;
@@ -187,6 +190,7 @@ module vl_fsc_ctl_tb;
     enable       = 8'($urandom);
     classes      = 16'($urandom);
     signal_floor = 16'($urandom);
+    guard        = $urandom;
   endtask
 
   task automatic apply(expect_t expected);
@@ -197,6 +201,7 @@ module vl_fsc_ctl_tb;
     log2         = expected.log2;
     budget       = expected.budget;
     signal_floor = expected.signal_floor;
+    guard        = expected.guard;
   endtask
 
   task automatic pulse_done(int build);
@@ -266,16 +271,21 @@ module vl_fsc_ctl_tb;
   function automatic bit read_case(output expect_t expected);
     int          got;
     logic [63:0] value;
+    logic [15:0] raise_guard;
+    logic [15:0] lower_guard;
     got = $fscanf(
         file,
-        "%s %h %h %h %h",
+        "%s %h %h %h %h %h %h",
         expected.group,
         expected.size,
         expected.enable,
         expected.log2,
-        expected.signal_floor
+        expected.signal_floor,
+        raise_guard,
+        lower_guard
     );
-    if (got != 5) return 1'b0;
+    if (got != 7) return 1'b0;
+    expected.guard = {lower_guard, raise_guard};
     expected.acc_x   = '0;
     expected.acc_r   = '0;
     expected.budget  = '0;
@@ -332,6 +342,7 @@ module vl_fsc_ctl_tb;
     log2         = 5'd15;
     budget       = '0;
     signal_floor = '0;
+    guard        = '0;
     foreach (done_count[index]) done_count[index] = 0;
     repeat (8) @(negedge clk);
 

@@ -7,7 +7,7 @@
 The expected values follow the interface specification, section 5.5, in
 NumPy binary32. Each line holds one frame evaluation:
 
-    group carriers enable log2 floor
+    group carriers enable log2 floor raise lower
     (class acc_x acc_r budget) per carrier
     live silent over_share over_budget margin
     share per carrier
@@ -28,6 +28,8 @@ KC = [np.array(bits, dtype=np.uint32).view(np.float32).item() for bits in KC_BIT
 ACC_MAX = (1 << 47) - 1
 FIELD_MAX = 0xFFFF
 SEED = 20261220
+RAISE_RESET = 0xB53C
+LOWER_RESET = 0x5AD5
 
 
 def normal(value):
@@ -41,10 +43,12 @@ def scale(power):
     return F32(2.0 ** power)
 
 
-def evaluate(enable, classes, log2, floor, acc_x, acc_r, budget):
+def evaluate(enable, classes, log2, floor, raise_guard, lower_guard, acc_x, acc_r, budget):
     """Section 5.5 of the interface specification for one measured frame."""
     count = len(enable)
-    sig, noise, allow = [], [], []
+    sig, noise, allow, upper, lower = [], [], [], [], []
+    r = normal(F32(float(raise_guard)) * scale(-16))
+    l = normal(F32(float(lower_guard)) * scale(-16))
     for c in range(count):
         k = classes[c]
         s = normal(F32(float(acc_x[c])) * scale(7 - k))
@@ -54,6 +58,8 @@ def evaluate(enable, classes, log2, floor, acc_x, acc_r, budget):
         sig.append(s)
         noise.append(n)
         allow.append(q)
+        upper.append(normal(q * r))
+        lower.append(normal(q * l))
     limit = normal(F32(float(floor)) * scale(log2 + 8))
 
     silent = [bool(enable[c]) and sig[c] < limit for c in range(count)]
@@ -78,9 +84,8 @@ def evaluate(enable, classes, log2, floor, acc_x, acc_r, budget):
             total_allow = allow[c] if total_allow is None else normal(total_allow + allow[c])
             total_noise = noise[c] if total_noise is None else normal(total_noise + noise[c])
 
-    result["over_budget"] = any(live[c] and noise[c] > allow[c] for c in range(count))
-    result["margin"] = all(normal(F32(2.0) * noise[c]) <= allow[c]
-                           for c in range(count) if live[c])
+    result["over_budget"] = any(live[c] and noise[c] > upper[c] for c in range(count))
+    result["margin"] = all(noise[c] <= lower[c] for c in range(count) if live[c])
     for c in range(count):
         if not live[c]:
             continue
@@ -119,6 +124,15 @@ def random_budget(rng):
     return rng.randint(0, FIELD_MAX)
 
 
+def random_guard(rng):
+    choice = rng.random()
+    if choice < 0.6:
+        return RAISE_RESET, LOWER_RESET
+    if choice < 0.9:
+        return rng.randint(0, FIELD_MAX), rng.randint(0, FIELD_MAX)
+    return rng.choice(((0, 0), (FIELD_MAX, FIELD_MAX), (FIELD_MAX, 0x8000), (1, 1)))
+
+
 def random_case(rng, count, group, enable_rate=0.85, floor=None):
     enable = [int(rng.random() < enable_rate) for _ in range(count)]
     classes = [rng.randint(0, 3) for _ in range(count)]
@@ -128,8 +142,10 @@ def random_case(rng, count, group, enable_rate=0.85, floor=None):
     budget = [random_budget(rng) for _ in range(count)]
     if floor is None:
         floor = rng.choice((0, rng.randint(0, 300), rng.randint(0, FIELD_MAX)))
+    raise_guard, lower_guard = random_guard(rng)
     return dict(group=group, enable=enable, classes=classes, log2=log2, floor=floor,
-                acc_x=acc_x, acc_r=acc_r, budget=budget)
+                raise_guard=raise_guard, lower_guard=lower_guard, acc_x=acc_x, acc_r=acc_r,
+                budget=budget)
 
 
 def floor_for(sig_sum, log2, k):
@@ -200,7 +216,7 @@ def tie_case(rng, count, copies):
 
 
 def edge_case(rng, count, margin, above):
-    """Carrier 0 at N == Q (or 2N == Q), or just above, the others noiseless."""
+    """Carrier 0 at N == R (or N == L), or just above, the others noiseless."""
     for _ in range(1000):
         case = random_case(rng, count, "margin_edges" if margin else "budget_edges",
                            enable_rate=1.0, floor=0)
@@ -211,12 +227,14 @@ def edge_case(rng, count, margin, above):
         s = normal(F32(float(case["acc_x"][0])) * scale(7 - k))
         b = normal(F32(float(case["budget"][0])) * scale(-16))
         q = normal(normal(s * b) * b)
-        target = float(q) / (2 if margin else 1)
-        guess = int(target / (2 ** (7 - k) * KC[k]))
+        guard = case["lower_guard"] if margin else case["raise_guard"]
+        level = normal(q * normal(F32(float(guard)) * scale(-16)))
+        if level == 0:
+            continue
+        guess = int(float(level) / (2 ** (7 - k) * KC[k]))
         for acc_r in range(max(0, guess - 64), guess + 64):
             n = normal(normal(F32(float(acc_r)) * scale(7 - k)) * F32(KC[k]))
-            lhs = normal(F32(2.0) * n) if margin else n
-            if (lhs > q) if above else (lhs == q):
+            if (n > level) if above else (n == level):
                 case["acc_r"][0] = acc_r
                 return case
     raise RuntimeError("no edge found")
@@ -254,7 +272,8 @@ def write(path, cases):
         for case in cases:
             count = len(case["enable"])
             result = evaluate(case["enable"], case["classes"], case["log2"], case["floor"],
-                              case["acc_x"], case["acc_r"], case["budget"])
+                              case["raise_guard"], case["lower_guard"], case["acc_x"],
+                              case["acc_r"], case["budget"])
             group = stats.setdefault(case["group"], [0, 0, 0])
             group[0] += 1
             group[1] += result["ties"]
@@ -264,7 +283,8 @@ def write(path, cases):
                 return sum(int(bit) << c for c, bit in enumerate(bits))
 
             fields = [case["group"], "%x" % count, "%x" % mask(case["enable"]),
-                      "%x" % case["log2"], "%x" % case["floor"]]
+                      "%x" % case["log2"], "%x" % case["floor"],
+                      "%x" % case["raise_guard"], "%x" % case["lower_guard"]]
             for c in range(count):
                 fields += ["%x" % case["classes"][c], "%x" % case["acc_x"][c],
                            "%x" % case["acc_r"][c], "%x" % case["budget"][c]]

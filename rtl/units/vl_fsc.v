@@ -14,6 +14,7 @@ module vl_fsc #(
     input wire [                4:0] reg_frame_log2,
     input wire [               31:0] reg_fsc_cfg,
     input wire [               31:0] reg_fsc_thr,
+    input wire [               31:0] reg_fsc_guard,
     input wire                       reg_cmd_commit,
     input wire [NUM_CARRIERS*32-1:0] reg_sh_freq,
     input wire [ NUM_CARRIERS*2-1:0] reg_sh_class,
@@ -87,7 +88,6 @@ module vl_fsc #(
 
   localparam [1:0] FSC_WGT_COMMIT = 2'd0;
   localparam [1:0] FSC_WGT_STEP = 2'd1;
-  localparam [1:0] FSC_WGT_KEEP = 2'd2;
 
   localparam [2:0] FSC_IDLE = 3'd0;
   localparam [2:0] FSC_WEIGHT = 3'd1;
@@ -372,6 +372,7 @@ module vl_fsc #(
       .meas_log2       (meas_log2),
       .reg_act_budget  (reg_act_budget),
       .reg_signal_floor(reg_fsc_cfg[31:16]),
+      .reg_fsc_guard   (reg_fsc_guard),
       .ctl_done        (ctl_done),
       .ctl_live        (ctl_live),
       .ctl_silent      (ctl_silent),
@@ -495,7 +496,6 @@ module vl_fsc #(
   reg  [              VL_THRESH_W-1:0] fsc_off_up_s2;
   reg  [                VL_THRESH_W:0] fsc_off_down_s2;
   reg                                  fsc_update_todo;
-  reg                                  fsc_update_keep;
 
   wire                                 fsc_raise_s2;
 
@@ -526,7 +526,6 @@ module vl_fsc #(
       fsc_offset_new   <= {VL_THRESH_W{1'b0}};
       fsc_thr_raised   <= 1'b0;
       fsc_update_todo  <= 1'b0;
-      fsc_update_keep  <= 1'b0;
       fsc_update_pend  <= 1'b0;
       fsc_apply_wait   <= {FSC_AGE_W{1'b0}};
     end else begin
@@ -551,10 +550,9 @@ module vl_fsc #(
       fsc_off_up_s2   <= fsc_offset + fsc_upd_thr_step;
       fsc_off_down_s2 <= {1'b0, fsc_offset} - {1'b0, fsc_upd_thr_step};
 
-      // raise or step
+      // offset up, down or kept
       if (fsc_upd_s2) begin
         fsc_update_todo <= 1'b1;
-        fsc_update_keep <= fsc_raise_s2;
         fsc_thr_raised  <= fsc_raise_s2;
         if (fsc_raise_s2) begin
           fsc_offset_new <= fsc_off_up_s2;
@@ -638,7 +636,7 @@ module vl_fsc #(
             fsc_job_commit <= 1'b0;
             fsc_new_valid  <= |reg_act_enable;
             fsc_wgt_start  <= 1'b1;
-            fsc_wgt_mode   <= fsc_update_keep ? FSC_WGT_KEEP : FSC_WGT_STEP;
+            fsc_wgt_mode   <= FSC_WGT_STEP;
           end
         end
 

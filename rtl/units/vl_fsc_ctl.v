@@ -18,6 +18,7 @@ module vl_fsc_ctl #(
     // configuration in force
     input wire [NUM_CARRIERS*16-1:0] reg_act_budget,
     input wire [               15:0] reg_signal_floor,
+    input wire [               31:0] reg_fsc_guard,
 
     // evaluation
     output reg                       ctl_done,
@@ -66,7 +67,7 @@ module vl_fsc_ctl #(
   // operands are zero or lie between 2^-16 and 2^55, so the scaled value
   // stays normal and equals the binary32 product bit for bit.
   localparam [CTL_EXP_W-1:0] CTL_DEC_TOP = VL_FSC_DEC_MAX[CTL_EXP_W-1:0];  // 2^(7-k)
-  localparam [CTL_EXP_W-1:0] CTL_BUDGET_SCALE = -8'sd16;  // Q0.16 to value
+  localparam [CTL_EXP_W-1:0] CTL_BUDGET_SCALE = -8'sd16;  // Q0.16 to value, budget and guard
   localparam [CTL_EXP_W-1:0] CTL_FLOOR_SCALE = 8'd8;  // 2^(FRAME_LOG2 + 8)
 
   // SHARE fields: exponents 111 to 126 give 1 to 0xFFFF. The top 16
@@ -81,29 +82,35 @@ module vl_fsc_ctl #(
   localparam integer CTL_ST_W = 4;
   localparam [CTL_ST_W-1:0] ST_IDLE = 4'd0;
   localparam [CTL_ST_W-1:0] ST_CONVERT = 4'd1;  // S, N, b and the floor
-  localparam [CTL_ST_W-1:0] ST_SCALE = 4'd2;  // N = N*Kc, Q = S*b
-  localparam [CTL_ST_W-1:0] ST_ALLOW = 4'd3;  // Q = Q*b
-  localparam [CTL_ST_W-1:0] ST_JUDGE = 4'd4;  // silent, over budget, margin
-  localparam [CTL_ST_W-1:0] ST_SUM = 4'd5;  // SQ and SN
-  localparam [CTL_ST_W-1:0] ST_INVERT = 4'd6;  // 1/N and 1/SN
-  localparam [CTL_ST_W-1:0] ST_PRODUCT = 4'd7;  // share tests and ratios
-  localparam [CTL_ST_W-1:0] ST_ROOT = 4'd8;  // sqrt(N/S)
-  localparam [CTL_ST_W-1:0] ST_FINISH = 4'd9;
+  localparam [CTL_ST_W-1:0] ST_FRACTION = 4'd2;  // r and l
+  localparam [CTL_ST_W-1:0] ST_SCALE = 4'd3;  // N = N*Kc, Q = S*b
+  localparam [CTL_ST_W-1:0] ST_ALLOW = 4'd4;  // Q = Q*b
+  localparam [CTL_ST_W-1:0] ST_LEVEL = 4'd5;  // R = Q*r, L = Q*l
+  localparam [CTL_ST_W-1:0] ST_JUDGE = 4'd6;  // silent, over R, margin
+  localparam [CTL_ST_W-1:0] ST_SUM = 4'd7;  // SQ and SN
+  localparam [CTL_ST_W-1:0] ST_INVERT = 4'd8;  // 1/N and 1/SN
+  localparam [CTL_ST_W-1:0] ST_PRODUCT = 4'd9;  // share tests and ratios
+  localparam [CTL_ST_W-1:0] ST_ROOT = 4'd10;  // sqrt(N/S)
+  localparam [CTL_ST_W-1:0] ST_FINISH = 4'd11;
 
-  localparam integer CVT_OP_W = 2;
-  localparam [CVT_OP_W-1:0] CVT_SIG = 2'd0;
-  localparam [CVT_OP_W-1:0] CVT_NOISE = 2'd1;
-  localparam [CVT_OP_W-1:0] CVT_BUDGET = 2'd2;
-  localparam [CVT_OP_W-1:0] CVT_FLOOR = 2'd3;
+  localparam integer CVT_OP_W = 3;
+  localparam [CVT_OP_W-1:0] CVT_SIG = 3'd0;
+  localparam [CVT_OP_W-1:0] CVT_NOISE = 3'd1;
+  localparam [CVT_OP_W-1:0] CVT_BUDGET = 3'd2;
+  localparam [CVT_OP_W-1:0] CVT_FLOOR = 3'd3;
+  localparam [CVT_OP_W-1:0] CVT_RAISE = 3'd4;
+  localparam [CVT_OP_W-1:0] CVT_LOWER = 3'd5;
 
-  localparam integer MUL_OP_W = 3;
-  localparam [MUL_OP_W-1:0] MUL_NOISE = 3'd0;  // N*Kc
-  localparam [MUL_OP_W-1:0] MUL_PART = 3'd1;  // S*b
-  localparam [MUL_OP_W-1:0] MUL_ALLOW = 3'd2;  // (S*b)*b
-  localparam [MUL_OP_W-1:0] MUL_LEFT = 3'd3;  // N*SQ
-  localparam [MUL_OP_W-1:0] MUL_RIGHT = 3'd4;  // SN*Q
-  localparam [MUL_OP_W-1:0] MUL_SHARE = 3'd5;  // N*(1/SN)
-  localparam [MUL_OP_W-1:0] MUL_RATIO = 3'd6;  // S*(1/N)
+  localparam integer MUL_OP_W = 4;
+  localparam [MUL_OP_W-1:0] MUL_NOISE = 4'd0;  // N*Kc
+  localparam [MUL_OP_W-1:0] MUL_PART = 4'd1;  // S*b
+  localparam [MUL_OP_W-1:0] MUL_ALLOW = 4'd2;  // (S*b)*b
+  localparam [MUL_OP_W-1:0] MUL_LEFT = 4'd3;  // N*SQ
+  localparam [MUL_OP_W-1:0] MUL_RIGHT = 4'd4;  // SN*Q
+  localparam [MUL_OP_W-1:0] MUL_SHARE = 4'd5;  // N*(1/SN)
+  localparam [MUL_OP_W-1:0] MUL_RATIO = 4'd6;  // S*(1/N)
+  localparam [MUL_OP_W-1:0] MUL_RAISE = 4'd7;  // Q*r
+  localparam [MUL_OP_W-1:0] MUL_LOWER = 4'd8;  // Q*l
 
   localparam ADD_ALLOW = 1'b0;
   localparam ADD_NOISE = 1'b1;
@@ -156,27 +163,32 @@ module vl_fsc_ctl #(
 
   always @(*) begin
     case (ctl_state)
-      ST_CONVERT: ctl_last_part = CTL_PART_THREE;
-      ST_SCALE:   ctl_last_part = CTL_PART_ONE;
-      ST_SUM:     ctl_last_part = CTL_PART_ONE;
-      ST_INVERT:  ctl_last_part = CTL_PART_ONE;
-      ST_PRODUCT: ctl_last_part = CTL_PART_THREE;
-      default:    ctl_last_part = CTL_PART_ZERO;
+      ST_CONVERT:  ctl_last_part = CTL_PART_THREE;
+      ST_FRACTION: ctl_last_part = CTL_PART_ONE;
+      ST_SCALE:    ctl_last_part = CTL_PART_ONE;
+      ST_LEVEL:    ctl_last_part = CTL_PART_ONE;
+      ST_SUM:      ctl_last_part = CTL_PART_ONE;
+      ST_INVERT:   ctl_last_part = CTL_PART_ONE;
+      ST_PRODUCT:  ctl_last_part = CTL_PART_THREE;
+      default:     ctl_last_part = CTL_PART_ZERO;
     endcase
   end
 
   // ---------------------------------------------------------------------------
   // Working values per carrier
   // ---------------------------------------------------------------------------
-  // ctl_aux holds b, then 1/N, then S/N
+  // ctl_aux holds b, then R, then 1/N, then S/N
   reg  [    CTL_FP_W-1:0] ctl_sig                              [0:NUM_CARRIERS-1];
   reg  [    CTL_FP_W-1:0] ctl_noise                            [0:NUM_CARRIERS-1];
   reg  [    CTL_FP_W-1:0] ctl_allow                            [0:NUM_CARRIERS-1];
   reg  [    CTL_FP_W-1:0] ctl_aux                              [0:NUM_CARRIERS-1];
+  reg  [   CTL_MAG_W-1:0] ctl_lower                            [0:NUM_CARRIERS-1];
   reg  [  CTL_HALF_W-1:0] ctl_share_part                       [0:NUM_CARRIERS-1];
   reg  [  CTL_HALF_W-1:0] ctl_evm_part                         [0:NUM_CARRIERS-1];
 
   reg  [   CTL_MAG_W-1:0] ctl_floor;
+  reg  [    CTL_FP_W-1:0] ctl_raise_frac;
+  reg  [    CTL_FP_W-1:0] ctl_lower_frac;
   reg  [    CTL_FP_W-1:0] ctl_sum_allow;
   reg  [    CTL_FP_W-1:0] ctl_sum_noise;
   reg  [    CTL_FP_W-1:0] ctl_sum_recip;
@@ -196,6 +208,7 @@ module vl_fsc_ctl #(
   wire [    CTL_FP_W-1:0] ctl_noise_pick = ctl_noise[ctl_pick];
   wire [    CTL_FP_W-1:0] ctl_allow_pick = ctl_allow[ctl_pick];
   wire [    CTL_FP_W-1:0] ctl_aux_pick = ctl_aux[ctl_pick];
+  wire [   CTL_MAG_W-1:0] ctl_lower_pick = ctl_lower[ctl_pick];
   wire [    CTL_FP_W-1:0] ctl_corr_pick;
   wire [   CTL_EXP_W-1:0] ctl_dec_pick;
   wire                    ctl_working;
@@ -272,6 +285,18 @@ module vl_fsc_ctl #(
         endcase
       end
 
+      ST_FRACTION: begin
+        cvt_issue = ctl_working & ctl_first;
+        cvt_scale = CTL_BUDGET_SCALE;
+        if (ctl_part == CTL_PART_ZERO) begin
+          cvt_op  = CVT_RAISE;
+          cvt_int = {{(CTL_ACC_W - VL_BUDGET_W) {1'b0}}, reg_fsc_guard[VL_BUDGET_W-1:0]};
+        end else begin
+          cvt_op  = CVT_LOWER;
+          cvt_int = {{(CTL_ACC_W - VL_BUDGET_W) {1'b0}}, reg_fsc_guard[VL_BUDGET_W+:VL_BUDGET_W]};
+        end
+      end
+
       ST_SCALE: begin
         mul_issue = ctl_working;
         if (ctl_part == CTL_PART_ZERO) begin
@@ -290,6 +315,18 @@ module vl_fsc_ctl #(
         mul_op    = MUL_ALLOW;
         mul_a     = ctl_allow_pick;
         mul_b     = ctl_aux_pick;
+      end
+
+      ST_LEVEL: begin
+        mul_issue = ctl_working;
+        mul_a     = ctl_allow_pick;
+        if (ctl_part == CTL_PART_ZERO) begin
+          mul_op = MUL_RAISE;
+          mul_b  = ctl_raise_frac;
+        end else begin
+          mul_op = MUL_LOWER;
+          mul_b  = ctl_lower_frac;
+        end
       end
 
       ST_JUDGE: begin
@@ -367,14 +404,16 @@ module vl_fsc_ctl #(
 
   always @(*) begin
     case (ctl_state)
-      ST_CONVERT: ctl_state_next = ST_SCALE;
-      ST_SCALE:   ctl_state_next = ST_ALLOW;
-      ST_ALLOW:   ctl_state_next = ST_JUDGE;
-      ST_JUDGE:   ctl_state_next = (|ctl_live_next) ? ST_SUM : ST_FINISH;
-      ST_SUM:     ctl_state_next = ST_INVERT;
-      ST_INVERT:  ctl_state_next = ST_PRODUCT;
-      ST_PRODUCT: ctl_state_next = ST_ROOT;
-      default:    ctl_state_next = ST_FINISH;
+      ST_CONVERT:  ctl_state_next = ST_FRACTION;
+      ST_FRACTION: ctl_state_next = ST_SCALE;
+      ST_SCALE:    ctl_state_next = ST_ALLOW;
+      ST_ALLOW:    ctl_state_next = ST_LEVEL;
+      ST_LEVEL:    ctl_state_next = ST_JUDGE;
+      ST_JUDGE:    ctl_state_next = (|ctl_live_next) ? ST_SUM : ST_FINISH;
+      ST_SUM:      ctl_state_next = ST_INVERT;
+      ST_INVERT:   ctl_state_next = ST_PRODUCT;
+      ST_PRODUCT:  ctl_state_next = ST_ROOT;
+      default:     ctl_state_next = ST_FINISH;
     endcase
   end
 
@@ -556,17 +595,15 @@ module vl_fsc_ctl #(
   // ---------------------------------------------------------------------------
   // Judgement, two stages
   // ---------------------------------------------------------------------------
-  // Silent S < floor, over budget N > Q, margin 2N <= Q. Operands are never
-  // negative, so their bit patterns order as integers.
+  // Silent S < floor, over the raise level N > R, margin N <= L. Operands
+  // are never negative, so their bit patterns order as integers.
   reg                  judge_valid_s1;
   reg                  judge_enable_s1;
   reg  [CTL_IDX_W-1:0] judge_idx_s1;
   reg  [CTL_MAG_W-1:0] judge_sig_s1;
   reg  [CTL_MAG_W-1:0] judge_noise_s1;
-  reg  [CTL_MAG_W-1:0] judge_twice_s1;
-  reg  [CTL_MAG_W-1:0] judge_allow_s1;
-
-  wire                 judge_noise_zero = (ctl_noise_pick[CTL_FRAC_W+:CTL_EXP_W] == CTL_EXP_ZERO);
+  reg  [CTL_MAG_W-1:0] judge_raise_s1;
+  reg  [CTL_MAG_W-1:0] judge_lower_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -581,16 +618,14 @@ module vl_fsc_ctl #(
     judge_idx_s1 <= ctl_pick;
     judge_sig_s1 <= ctl_sig_pick[CTL_MAG_W-1:0];
     judge_noise_s1 <= ctl_noise_pick[CTL_MAG_W-1:0];
-    judge_twice_s1 <= judge_noise_zero ? {CTL_MAG_W{1'b0}} : {
-      ctl_noise_pick[CTL_FRAC_W+:CTL_EXP_W] + 1'b1, ctl_noise_pick[CTL_FRAC_W-1:0]
-    };
-    judge_allow_s1 <= ctl_allow_pick[CTL_MAG_W-1:0];
+    judge_raise_s1 <= ctl_aux_pick[CTL_MAG_W-1:0];
+    judge_lower_s1 <= ctl_lower_pick;
   end
 
   wire judge_silent = judge_sig_s1 < ctl_floor;
   wire judge_live = judge_enable_s1 & !judge_silent;
-  wire judge_over = judge_noise_s1 > judge_allow_s1;
-  wire judge_margin = judge_twice_s1 <= judge_allow_s1;
+  wire judge_over = judge_noise_s1 > judge_raise_s1;
+  wire judge_margin = judge_noise_s1 <= judge_lower_s1;
 
   // ---------------------------------------------------------------------------
   // Truncation to Q0.16
@@ -644,6 +679,8 @@ module vl_fsc_ctl #(
         CVT_SIG:    ctl_sig[cvt_done_idx] <= cvt_scaled;
         CVT_NOISE:  ctl_noise[cvt_done_idx] <= cvt_scaled;
         CVT_BUDGET: ctl_aux[cvt_done_idx] <= cvt_scaled;
+        CVT_RAISE:  ctl_raise_frac <= cvt_scaled;
+        CVT_LOWER:  ctl_lower_frac <= cvt_scaled;
         default:    ctl_floor <= cvt_scaled[CTL_MAG_W-1:0];
       endcase
     end
@@ -655,6 +692,8 @@ module vl_fsc_ctl #(
         MUL_ALLOW: ctl_allow[mul_done_idx] <= mul_y;
         MUL_LEFT:  ctl_left <= mul_y[CTL_MAG_W-1:0];
         MUL_RATIO: ctl_aux[mul_done_idx] <= mul_y;
+        MUL_RAISE: ctl_aux[mul_done_idx] <= mul_y;
+        MUL_LOWER: ctl_lower[mul_done_idx] <= mul_y[CTL_MAG_W-1:0];
         default: begin
         end
       endcase

@@ -36,6 +36,7 @@ module vl_reg #(
     output wire [15:0] reg_lim_level,
     output wire [31:0] reg_fsc_cfg,
     output wire [31:0] reg_fsc_thr,
+    output wire [31:0] reg_fsc_guard,
     output wire [31:0] reg_adp_cfg,
     output wire [23:0] reg_adp_lambda,
     output wire [31:0] reg_adp_sched,
@@ -177,6 +178,7 @@ module vl_reg #(
   localparam [REG_WORD_W-1:0] REG_IRQ_EN_MASK = 32'h0000_3FFF;
   localparam [REG_WORD_W-1:0] REG_FSC_CFG_MASK = 32'hFFFF_01FF;
   localparam [REG_WORD_W-1:0] REG_FSC_THR_MASK = 32'hFFFF_FFFF;
+  localparam [REG_WORD_W-1:0] REG_FSC_GUARD_MASK = 32'hFFFF_FFFF;
   localparam [REG_WORD_W-1:0] REG_ADP_CFG_MASK = 32'hFFFF_FFFF;
   localparam [REG_WORD_W-1:0] REG_LAMBDA_MASK = 32'h00FF_FFFF;
   localparam [REG_WORD_W-1:0] REG_SCHED_MASK = 32'h00FF_FFFF;
@@ -190,6 +192,7 @@ module vl_reg #(
   localparam [REG_WORD_W-1:0] REG_LIM_CFG_RESET = {16'd0, VL_LIMIT_RESET};
   localparam [REG_WORD_W-1:0] REG_FSC_CFG_RESET = 32'h0100_0108;
   localparam [REG_WORD_W-1:0] REG_FSC_THR_RESET = 32'h7FFF_0100;
+  localparam [REG_WORD_W-1:0] REG_FSC_GUARD_RESET = {VL_LOWER_RESET, VL_RAISE_RESET};
   localparam [REG_WORD_W-1:0] REG_ADP_CFG_RESET = 32'h0CCD_4000;
   localparam [REG_WORD_W-1:0] REG_LAMBDA_RESET = 32'h0000_8000;
   localparam [REG_WORD_W-1:0] REG_SCHED_RESET = 32'h0004_0201;
@@ -271,6 +274,7 @@ module vl_reg #(
   wire reg_sel_irq_en = (reg_addr == VL_ADDR_IRQ_EN);
   wire reg_sel_fsc_cfg = (reg_addr == VL_ADDR_FSC_CFG);
   wire reg_sel_fsc_thr = (reg_addr == VL_ADDR_FSC_THR);
+  wire reg_sel_fsc_guard = (reg_addr == VL_ADDR_FSC_GUARD);
   wire reg_sel_adp_cfg = (reg_addr == VL_ADDR_ADP_CFG);
   wire reg_sel_lambda = (reg_addr == VL_ADDR_ADP_LAMBDA);
   wire reg_sel_sched = (reg_addr == VL_ADDR_ADP_SCHED);
@@ -301,6 +305,7 @@ module vl_reg #(
   reg  [REG_WORD_W-1:0] reg_irq_en_q;
   reg  [REG_WORD_W-1:0] reg_fsc_cfg_q;
   reg  [REG_WORD_W-1:0] reg_fsc_thr_q;
+  reg  [REG_WORD_W-1:0] reg_fsc_guard_q;
   reg  [REG_WORD_W-1:0] reg_adp_cfg_q;
   reg  [REG_WORD_W-1:0] reg_lambda_q;
   reg  [REG_WORD_W-1:0] reg_sched_q;
@@ -322,6 +327,7 @@ module vl_reg #(
       reg_irq_en_q   <= {REG_WORD_W{1'b0}};
       reg_fsc_cfg_q  <= REG_FSC_CFG_RESET;
       reg_fsc_thr_q  <= REG_FSC_THR_RESET;
+      reg_fsc_guard_q <= REG_FSC_GUARD_RESET;
       reg_adp_cfg_q  <= REG_ADP_CFG_RESET;
       reg_lambda_q   <= REG_LAMBDA_RESET;
       reg_sched_q    <= REG_SCHED_RESET;
@@ -345,6 +351,7 @@ module vl_reg #(
       if (reg_sel_irq_en) reg_irq_en_q <= reg_merged & REG_IRQ_EN_MASK;
       if (reg_sel_fsc_cfg) reg_fsc_cfg_q <= reg_merged & REG_FSC_CFG_MASK;
       if (reg_sel_fsc_thr) reg_fsc_thr_q <= reg_merged & REG_FSC_THR_MASK;
+      if (reg_sel_fsc_guard) reg_fsc_guard_q <= reg_merged & REG_FSC_GUARD_MASK;
       if (reg_sel_adp_cfg) reg_adp_cfg_q <= reg_merged & REG_ADP_CFG_MASK;
       if (reg_sel_lambda) reg_lambda_q <= reg_merged & REG_LAMBDA_MASK;
       if (reg_sel_sched) reg_sched_q <= reg_merged & REG_SCHED_MASK;
@@ -367,6 +374,7 @@ module vl_reg #(
   assign reg_irq_en     = reg_irq_en_q[VL_NUM_STATUS-1:0];
   assign reg_fsc_cfg    = reg_fsc_cfg_q;
   assign reg_fsc_thr    = reg_fsc_thr_q;
+  assign reg_fsc_guard  = reg_fsc_guard_q;
   assign reg_adp_cfg    = reg_adp_cfg_q;
   assign reg_adp_lambda = reg_lambda_q[REG_LAMBDA_W-1:0];
   assign reg_adp_sched  = reg_sched_q;
@@ -541,6 +549,7 @@ module vl_reg #(
         end
         VL_ADDR_FSC_CFG: reg_rd_value = reg_fsc_cfg_q;
         VL_ADDR_FSC_THR: reg_rd_value = reg_fsc_thr_q;
+        VL_ADDR_FSC_GUARD: reg_rd_value = reg_fsc_guard_q;
         VL_ADDR_ADP_CFG: reg_rd_value = reg_adp_cfg_q;
         VL_ADDR_ADP_LAMBDA: reg_rd_value = reg_lambda_q;
         VL_ADDR_ADP_SCHED: reg_rd_value = reg_sched_q;
