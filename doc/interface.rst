@@ -312,11 +312,14 @@ integer and halves away from zero. The prototype of class ``k`` is
 with ``sinc(x) = sin(pi*x)/(pi*x)``, ``sinc(0) = 1``, ``n_k`` = 0, 4, 12 and
 28 for the symbol rates ``R_k`` = 4.8, 9.6, 19.2 and 38.4 Msym/s, and
 ``kaiser(t)`` the sample ``127 + t`` of a 255-point Kaiser window with
-``beta = 5`` (as NumPy's ``kaiser(255, 5.0)``). The cutoff
+``beta_k`` = 3.5, 5, 5 and 5 (as NumPy's ``kaiser(255, beta_k)``). The cutoff
 ``n_k/800`` of the sample rate lies 2.4 MHz below half the symbol rate, so
 the transition band of a 255-tap pulse ends inside the occupied band
 (``R_k*(1+0.1)/2``) and the cancellation noise stays inside the carrier. The
-bank is valid when at least one carrier is enabled.
+class-0 prototype is the window alone. A 255-tap pulse cannot fall by more
+than about 23 dB at the 2.64 MHz band edge of a 4.8 Msym/s carrier, and
+``beta_0`` = 3.5 comes closest. The bank is valid when at least one carrier
+is enabled.
 
 5.3 Commit
 ----------
@@ -387,7 +390,7 @@ matched-filter EVM for those spectra. The constants are listed below.
 =====  =============  ===========
 Class  ``Kc[k]``      binary32
 =====  =============  ===========
-0      0.66672        0x3F2AAE6E
+0      0.62036        0x3F1ECFC8
 1      0.56914        0x3F11B2FD
 2      0.71126        0x3F36154C
 3      0.84491        0x3F584BDA
@@ -423,10 +426,10 @@ live. When no carrier is live, nothing else happens. Otherwise, with
 * a live carrier is over its share when ``N_c * SQ > SN * Q_c``.
 
 ``RAISE`` and ``LOWER`` are fractions of the allowance, that is of the
-squared budget. The reset values 0xB53C and 0x5AD5 put the raise level
-1.5 dB and the lower level 4.5 dB below the budget, in EVM. The raise guard
-covers the error of the estimate against a matched filter (up to 0.3 dB at
-the constants of section 5.4) and the scatter of the noise between the
+squared budget. The reset values 0xA186 and 0x50F4 put the raise level
+2 dB and the lower level 5 dB below the budget, in EVM. The raise guard
+covers the error of the estimate against a matched filter (up to about
+0.5 dB over a dozen frames) and the scatter of the noise between the
 frames that one update stands for. The further 3 dB keep a threshold that was
 just raised from being lowered by the next frame. ``LOWER`` must be below
 ``RAISE``, because a raise takes precedence over a lowering.
@@ -832,7 +835,7 @@ Addr     Name          Access  Reset         Fields
 0x02C    FSC_CFG       RW      0x01000108    [7:0] WEIGHT_STEP (Q0.8), [8] FSC_EN,
                                              [31:16] SIGNAL_FLOOR
 0x030    FSC_THR       RW      0x7FFF0100    [15:0] THR_STEP, [31:16] THR_MAX
-0x034    FSC_GUARD     RW      0x5AD5B53C    [15:0] RAISE (Q0.16), [31:16] LOWER
+0x034    FSC_GUARD     RW      0x50F4A186    [15:0] RAISE (Q0.16), [31:16] LOWER
                                              (Q0.16), fractions of the allowance
 0x040    ADP_CFG       RW      0x0CCD4000    [15:0] MU (Q1.15), [31:16] MARGIN (Q0.16)
 0x044    ADP_LAMBDA    RW      0x00008000    [23:0] LAMBDA (Q0.24), floor 0x008000

@@ -5,7 +5,7 @@
 import numpy as np
 
 from cfr import BUSY_SLOTS, GENERATORS, PULSE_HALF
-from pulse import (CUTOFF_DENOMINATOR, CUTOFF_NUMERATORS, HALF_TAPS, KAISER_BETA, KAISER_LENGTH,
+from pulse import (CUTOFF_DENOMINATOR, CUTOFF_NUMERATORS, HALF_TAPS, KAISER_BETAS, KAISER_LENGTH,
                    ONE)
 
 # -----------------------------------------------------------------------------
@@ -13,9 +13,9 @@ from pulse import (CUTOFF_DENOMINATOR, CUTOFF_NUMERATORS, HALF_TAPS, KAISER_BETA
 # -----------------------------------------------------------------------------
 def float_prototypes():
     taps = np.arange(HALF_TAPS)
-    window = np.kaiser(KAISER_LENGTH, KAISER_BETA)[HALF_TAPS - 1 + taps]
-    return np.array([np.sinc(taps * numerator / CUTOFF_DENOMINATOR) * window
-                     for numerator in CUTOFF_NUMERATORS])
+    return np.array([np.sinc(taps * numerator / CUTOFF_DENOMINATOR)
+                     * np.kaiser(KAISER_LENGTH, beta)[HALF_TAPS - 1 + taps]
+                     for numerator, beta in zip(CUTOFF_NUMERATORS, KAISER_BETAS)])
 
 
 def float_pulse(carriers, weights):

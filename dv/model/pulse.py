@@ -15,7 +15,7 @@ SINCOS_SIZE = 1024
 SYMBOL_RATES_MSPS = (4.8, 9.6, 19.2, 38.4)
 CUTOFF_NUMERATORS = (0, 4, 12, 28)  # 2 f_k = n_k / 400
 CUTOFF_DENOMINATOR = 400.0
-KAISER_BETA = 5.0
+KAISER_BETAS = (3.5, 5.0, 5.0, 5.0)
 KAISER_LENGTH = 255
 PHASE_SHIFT = 22
 
@@ -35,9 +35,9 @@ def sincos_table():
 
 def prototype_table():
     taps = np.arange(HALF_TAPS)
-    window = np.kaiser(KAISER_LENGTH, KAISER_BETA)[HALF_TAPS - 1 + taps]
     table = np.zeros((len(SYMBOL_RATES_MSPS), HALF_TAPS), dtype=np.int64)
     for pulse_class, numerator in enumerate(CUTOFF_NUMERATORS):
+        window = np.kaiser(KAISER_LENGTH, KAISER_BETAS[pulse_class])[HALF_TAPS - 1 + taps]
         argument = taps * numerator / CUTOFF_DENOMINATOR
         table[pulse_class] = round_half_away(ONE * np.sinc(argument) * window)
     return table

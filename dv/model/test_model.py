@@ -129,7 +129,7 @@ RESET_TABLE = {
     0x000: 0x564C4450, 0x004: 0x0000C478, 0x008: 0x00000001, 0x00C: 0x00000000,
     0x010: 0x0000000F, 0x014: 0x00044000, 0x018: 0x00044000, 0x01C: 0x00007FFF,
     0x020: 0x00000000, 0x024: 0x00000000, 0x028: 0x00000000, 0x02C: 0x01000108,
-    0x030: 0x7FFF0100, 0x034: 0x5AD5B53C, 0x040: 0x0CCD4000, 0x044: 0x00008000, 0x048: 0x00040201,
+    0x030: 0x7FFF0100, 0x034: 0x50F4A186, 0x040: 0x0CCD4000, 0x044: 0x00008000, 0x048: 0x00040201,
     0x04C: 0x00000080, 0x050: 0x80208000, 0x054: 0x00000000, 0x058: 0x00000000,
     0x05C: 0x00000000, 0x080: 0x00000000, 0x0B4: 0x00000000, 0x0B8: 0x00000000,
     0x100: 0x00000000,
@@ -1065,7 +1065,7 @@ def test_measurement_saturates_the_removed_signal():
 # Fair-share controller
 # -----------------------------------------------------------------------------
 SETTINGS = {"floor": 0, "log2": 10, "weight_step": 8, "thr_step": 0x100, "thr_max": 0x7FFF,
-            "raise": 0xB53C, "lower": 0x5AD5, "thresh": 0x2000, "offset": 0}
+            "raise": 0xA186, "lower": 0x50F4, "thresh": 0x2000, "offset": 0}
 
 
 def carriers_of(classes, budgets):
@@ -1162,7 +1162,7 @@ def test_guard_levels_set_the_raise_and_the_lowering():
     assert decision.lowered and decision.margin == [True, True]
     noise = decision.noise[0]
     assert decision.raise_level[0] == fairshare.fmul(decision.allowance[0],
-                                                     fairshare.F32(0xB53C / 65536.0))
+                                                     fairshare.F32(0xA186 / 65536.0))
     exact = dict(settings, lower=0, **{"raise": 0})
     decision = fairshare.decide(carriers, [8192, 8192], [(1 << 38 >> 6, 0), (1 << 38 >> 5, 0)],
                                 exact)
@@ -1267,7 +1267,7 @@ def test_binary32_steps_round_and_flush():
     assert fairshare.fmul(tiny, tiny) == 0.0
     assert fairshare.fmul(np.float32(2.0 ** -130), np.float32(2.0 ** 10)) == 0.0
     assert [float(value) for value in fairshare.KC] == pytest.approx(
-        [0.66672, 0.56914, 0.71126, 0.84491], abs=1e-5)
+        [0.62036, 0.56914, 0.71126, 0.84491], abs=1e-5)
 
 
 # -----------------------------------------------------------------------------

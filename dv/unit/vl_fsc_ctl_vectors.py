@@ -23,13 +23,13 @@ from fractions import Fraction
 import numpy as np
 
 F32 = np.float32
-KC_BITS = (0x3F2AAE6E, 0x3F11B2FD, 0x3F36154C, 0x3F584BDA)
+KC_BITS = (0x3F1ECFC8, 0x3F11B2FD, 0x3F36154C, 0x3F584BDA)
 KC = [np.array(bits, dtype=np.uint32).view(np.float32).item() for bits in KC_BITS]
 ACC_MAX = (1 << 47) - 1
 FIELD_MAX = 0xFFFF
 SEED = 20261220
-RAISE_RESET = 0xB53C
-LOWER_RESET = 0x5AD5
+RAISE_RESET = 0xA186
+LOWER_RESET = 0x50F4
 
 
 def normal(value):

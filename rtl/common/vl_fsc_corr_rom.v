@@ -9,7 +9,7 @@ module vl_fsc_corr_rom (
 
   always @(*) begin
     case (rom_class)
-      2'd0:    rom_data = 32'h3F2AAE6E;  // 0.66672
+      2'd0:    rom_data = 32'h3F1ECFC8;  // 0.62036
       2'd1:    rom_data = 32'h3F11B2FD;  // 0.56914
       2'd2:    rom_data = 32'h3F36154C;  // 0.71126
       2'd3:    rom_data = 32'h3F584BDA;  // 0.84491
