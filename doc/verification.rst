@@ -623,8 +623,10 @@ Test                 Stimulus and checks
                      The update period is not assumed, only its bounds.
 ``fsc_build``        Short run with as many carriers as the build has, on builds of 1, 2, 5
                      and 8 carriers (``fsc_car1`` to ``fsc_car8``).
-``fsc_papr``         The CFR targets on eight carriers of classes 1 and 2 at rms 0.15, budgets
-                     3 % to 8 %. The controller runs for 200,000 slots, then 196,608 slots are
+``fsc_papr``         The CFR targets on eight carriers of classes 0, 1 and 2 (one of class 0),
+                     QPSK and 16-QAM, at rms 0.15, budgets 3 % to 8 %, with the class-0
+                     carrier on the 3 % budget. The controller runs for 200,000 slots, then
+                     196,608 slots are
                      measured: ``ccdf7_z`` at most 2, ``cfr_oob`` at most -60 dBc, and for every
                      carrier ``cfr_evm_c`` within the budget and ``cfr_share_c`` within 1 dB.
 ===================  ============================================================================
