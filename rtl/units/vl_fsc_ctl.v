@@ -597,13 +597,13 @@ module vl_fsc_ctl #(
   // ---------------------------------------------------------------------------
   // Silent S < floor, over the raise level N > R, margin N <= L. Operands
   // are never negative, so their bit patterns order as integers.
-  reg                  judge_valid_s1;
-  reg                  judge_enable_s1;
-  reg  [CTL_IDX_W-1:0] judge_idx_s1;
-  reg  [CTL_MAG_W-1:0] judge_sig_s1;
-  reg  [CTL_MAG_W-1:0] judge_noise_s1;
-  reg  [CTL_MAG_W-1:0] judge_raise_s1;
-  reg  [CTL_MAG_W-1:0] judge_lower_s1;
+  reg                 judge_valid_s1;
+  reg                 judge_enable_s1;
+  reg [CTL_IDX_W-1:0] judge_idx_s1;
+  reg [CTL_MAG_W-1:0] judge_sig_s1;
+  reg [CTL_MAG_W-1:0] judge_noise_s1;
+  reg [CTL_MAG_W-1:0] judge_raise_s1;
+  reg [CTL_MAG_W-1:0] judge_lower_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

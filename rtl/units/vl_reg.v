@@ -320,19 +320,19 @@ module vl_reg #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_ctrl_q     <= VL_CTRL_RESET;
-      reg_frame_q    <= REG_FRAME_RESET;
-      reg_cfr_cfg_q  <= REG_CFR_CFG_RESET;
-      reg_lim_cfg_q  <= REG_LIM_CFG_RESET;
-      reg_irq_en_q   <= {REG_WORD_W{1'b0}};
-      reg_fsc_cfg_q  <= REG_FSC_CFG_RESET;
-      reg_fsc_thr_q  <= REG_FSC_THR_RESET;
+      reg_ctrl_q      <= VL_CTRL_RESET;
+      reg_frame_q     <= REG_FRAME_RESET;
+      reg_cfr_cfg_q   <= REG_CFR_CFG_RESET;
+      reg_lim_cfg_q   <= REG_LIM_CFG_RESET;
+      reg_irq_en_q    <= {REG_WORD_W{1'b0}};
+      reg_fsc_cfg_q   <= REG_FSC_CFG_RESET;
+      reg_fsc_thr_q   <= REG_FSC_THR_RESET;
       reg_fsc_guard_q <= REG_FSC_GUARD_RESET;
-      reg_adp_cfg_q  <= REG_ADP_CFG_RESET;
-      reg_lambda_q   <= REG_LAMBDA_RESET;
-      reg_sched_q    <= REG_SCHED_RESET;
-      reg_cap_cfg_q  <= REG_CAP_CFG_RESET;
-      reg_cap_qual_q <= REG_CAP_QUAL_RESET;
+      reg_adp_cfg_q   <= REG_ADP_CFG_RESET;
+      reg_lambda_q    <= REG_LAMBDA_RESET;
+      reg_sched_q     <= REG_SCHED_RESET;
+      reg_cap_cfg_q   <= REG_CAP_CFG_RESET;
+      reg_cap_qual_q  <= REG_CAP_QUAL_RESET;
     end else if (reg_wr_go) begin
       if (reg_sel_ctrl) reg_ctrl_q <= reg_merged & REG_CTRL_MASK;
       if (reg_sel_frame) begin
