@@ -911,7 +911,8 @@
   localparam real PAPR_RMS       = 0.15;
   localparam int  PAPR_THRESH    = 10300;
 
-  // Three widths, class 0 among them, QPSK and 16-QAM, budgets from 3 % to 8 %
+  // Mixed layout (+MIXED): three widths, class 0 among them, QPSK and
+  // 16-QAM, budgets from 3 % to 8 %
   localparam real PAPR_MHZ[8]    = '{-52.0, -38.0, -22.0, -2.0, 12.0, 29.0, 46.0, 60.0};
   localparam int  PAPR_CLASS[8]  = '{1, 1, 2, 1, 0, 2, 1, 1};
   localparam bit  PAPR_QAM16[8]  = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0};
@@ -924,9 +925,13 @@
     int slots;
     bit live[];
     void'($value$plusargs("MEASURE_SLOTS=%d", measure_slots));
-    fsc_stream = new(stimulus_rng, PAPR_RMS);
-    for (int c = 0; c < MAX_CARRIERS; c++)
-      fsc_add(PAPR_MHZ[c], PAPR_CLASS[c], PAPR_QAM16[c], PAPR_BUDGET[c]);
+    if ($test$plusargs("MIXED")) begin
+      fsc_stream = new(stimulus_rng, PAPR_RMS);
+      for (int c = 0; c < MAX_CARRIERS; c++)
+        fsc_add(PAPR_MHZ[c], PAPR_CLASS[c], PAPR_QAM16[c], PAPR_BUDGET[c]);
+    end else begin
+      fsc_add_standard(MAX_CARRIERS, PAPR_RMS);
+    end
     slots = PAPR_CONVERGE + measure_slots + 8 * (1 << FSC_FRAME_LOG2);
     fsc_start(slots);
     if (fsc_carriers() < 8) begin
