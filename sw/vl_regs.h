@@ -283,8 +283,8 @@
 #define VL_WINDOW_RESET         4u
 #define VL_LIMIT_RESET          0x7FFFu
 #define VL_FRAME_RESET          15u
-#define VL_RAISE_RESET          0xA186u
-#define VL_LOWER_RESET          0x50F4u
+#define VL_RAISE_RESET          0xCB59u
+#define VL_LOWER_RESET          0x8FF6u
 
 #define VL_RESET_FRAME          0x0000000Fu
 #define VL_RESET_CFR_CFG        0x00044000u
@@ -295,7 +295,7 @@
 #define VL_RESET_STATE          0x00000000u
 #define VL_RESET_FSC_CFG        0x01000108u
 #define VL_RESET_FSC_THR        0x7FFF0100u
-#define VL_RESET_FSC_GUARD      0x50F4A186u
+#define VL_RESET_FSC_GUARD      0x8FF6CB59u
 #define VL_RESET_ADP_CFG        0x0CCD4000u
 #define VL_RESET_ADP_LAMBDA     0x00008000u
 #define VL_RESET_ADP_SCHED      0x00040201u

@@ -9,7 +9,7 @@ from adaptation import (
     ScheduledActuator, collect_sets, explained, schedule, setting_pieces, short_runs,
 )
 from cfr import Contexts, run_pass
-from fairshare import DECIDE, decide, measure_frame
+from fairshare import DECIDE, WINDOW_LOG2, decide, measure_frame
 from registers import (
     ADDR_FSC_CFG, ADDR_FSC_THR, CNT_LIM_CLIP, CNT_UNDERFLOW, CNT_UNSERVED1, CNT_UNSERVED2,
     CTRL_ENABLE, FSC_EN, LATENCY_CLIP, LATENCY_UNDERFLOW, LATENCY_UNSERVED, SWITCH_EARLY,
@@ -174,6 +174,7 @@ class Evaluation:
         self.used_frames = []
         self.decision_writes = []
         self.guard_writes = []
+        self.window = [[(0, 0)] * self.params.carriers for _ in range((1 << WINDOW_LOG2) - 1)]
 
         starts = [0] + control.frames.starts(1, slots)
         for frame, next_frame in zip(starts, starts[1:]):
@@ -192,6 +193,9 @@ class Evaluation:
             self.used_frames.append((frame, decision))
             control.note_used_frame(next_frame, decision)
             if decision.update:
+                pushed = [decision.sums[carrier] if decision.live[carrier] else (0, 0)
+                          for carrier in range(self.params.carriers)]
+                self.window = [pushed] + self.window[:-1]
                 control.add_update(frame, next_frame, decision)
                 fresh = False
         while waiting:
@@ -251,6 +255,9 @@ class Evaluation:
             "log2": control.frames.timeline.at(frame - 2),
             "thresh": context[8],
             "offset": state.offset,
+            "history": [tuple(sum(frame_sums[carrier][part] for frame_sums in self.window)
+                              for part in range(2))
+                        for carrier in range(self.params.carriers)],
         }
         decision = decide(carriers, state.weights, sums, settings)
         decision.sums = sums

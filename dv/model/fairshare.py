@@ -22,6 +22,7 @@ STEP_ONE = 256
 SHARE_BITS = 16
 SHARE_MAX = 0xFFFF
 SHARE_TOLERANCE = 2
+WINDOW_LOG2 = 2
 KC_WORDS = (0x3F1ECFC8, 0x3F11B2FD, 0x3F36154C, 0x3F584BDA)
 
 F32 = np.float32
@@ -172,7 +173,10 @@ class Decision:
         self.signal = [None] * count
         self.noise = [None] * count
         self.allowance = [None] * count
+        self.window_noise = [None] * count
         self.raise_level = [None] * count
+        self.frame_raise_level = [None] * count
+        self.frame_lower_level = [None] * count
         self.lower_level = [None] * count
         self.share = [None] * count
         self.update = False
@@ -190,7 +194,8 @@ def decide(carriers, weights, sums, settings):
     """Evaluate a used frame.
 
     settings: dict with floor, log2, weight_step, thr_step, thr_max, raise, lower,
-    thresh, offset.
+    thresh, offset, and history (per carrier, the sums A_x and A_r added over
+    the frames of the last three updates).
     """
     decision = Decision(carriers)
     decision.offset = settings["offset"]
@@ -209,8 +214,18 @@ def decide(carriers, weights, sums, settings):
         decision.signal[carrier] = signal
         decision.noise[carrier] = noise
         decision.allowance[carrier] = allowance
-        decision.raise_level[carrier] = fmul(allowance, raise_fraction)
-        decision.lower_level[carrier] = fmul(allowance, lower_fraction)
+        # The raise and lowering tests take the window (A + three earlier
+        # frames) / 4, truncated, instead of the frame alone.
+        signal_past, noise_past = settings["history"][carrier]
+        window_signal = fmul(from_int((signal_sum + signal_past) >> WINDOW_LOG2), scale)
+        window_noise = fmul(fmul(from_int((noise_sum + noise_past) >> WINDOW_LOG2), scale),
+                            KC[pulse_class])
+        window_allowance = fmul(fmul(window_signal, amplitude), amplitude)
+        decision.window_noise[carrier] = window_noise
+        decision.raise_level[carrier] = fmul(window_allowance, raise_fraction)
+        decision.lower_level[carrier] = fmul(window_allowance, lower_fraction)
+        decision.frame_raise_level[carrier] = fmul(allowance, raise_fraction)
+        decision.frame_lower_level[carrier] = fmul(allowance, lower_fraction)
         if signal < floor:
             decision.silent[carrier] = True
         else:
@@ -233,8 +248,11 @@ def decide(carriers, weights, sums, settings):
             continue
         noise = decision.noise[carrier]
         allowance = decision.allowance[carrier]
-        decision.over_budget[carrier] = bool(noise > decision.raise_level[carrier])
-        decision.margin[carrier] = bool(noise <= decision.lower_level[carrier])
+        window_noise = decision.window_noise[carrier]
+        decision.over_budget[carrier] = bool(window_noise > decision.raise_level[carrier]
+                                             and noise > decision.frame_raise_level[carrier])
+        decision.margin[carrier] = bool(window_noise <= decision.lower_level[carrier]
+                                        and noise <= decision.frame_lower_level[carrier])
         decision.over_share[carrier] = bool(fmul(noise, total_allowance)
                                             > fmul(total_noise, allowance))
         decision.share[carrier] = (ratio(noise, total_noise),

@@ -129,7 +129,7 @@ RESET_TABLE = {
     0x000: 0x564C4450, 0x004: 0x0000C478, 0x008: 0x00000001, 0x00C: 0x00000000,
     0x010: 0x0000000F, 0x014: 0x00044000, 0x018: 0x00044000, 0x01C: 0x00007FFF,
     0x020: 0x00000000, 0x024: 0x00000000, 0x028: 0x00000000, 0x02C: 0x01000108,
-    0x030: 0x7FFF0100, 0x034: 0x50F4A186, 0x040: 0x0CCD4000, 0x044: 0x00008000, 0x048: 0x00040201,
+    0x030: 0x7FFF0100, 0x034: 0x8FF6CB59, 0x040: 0x0CCD4000, 0x044: 0x00008000, 0x048: 0x00040201,
     0x04C: 0x00000080, 0x050: 0x80208000, 0x054: 0x00000000, 0x058: 0x00000000,
     0x05C: 0x00000000, 0x080: 0x00000000, 0x0B4: 0x00000000, 0x0B8: 0x00000000,
     0x100: 0x00000000,
@@ -1065,7 +1065,8 @@ def test_measurement_saturates_the_removed_signal():
 # Fair-share controller
 # -----------------------------------------------------------------------------
 SETTINGS = {"floor": 0, "log2": 10, "weight_step": 8, "thr_step": 0x100, "thr_max": 0x7FFF,
-            "raise": 0xA186, "lower": 0x50F4, "thresh": 0x2000, "offset": 0}
+            "raise": 0xCB59, "lower": 0x8FF6, "thresh": 0x2000, "offset": 0,
+            "history": [(0, 0)] * 8}
 
 
 def carriers_of(classes, budgets):
@@ -1130,7 +1131,7 @@ def test_margin_everywhere_lowers_the_threshold():
     assert shares == pytest.approx([0.1 / 0.6, 0.3 / 0.6, 0.2 / 0.6], rel=1e-3)
     evm = decision.share[1][1]
     assert evm == pytest.approx(np.sqrt(0.3) * 3000 / 65536, rel=1e-3)
-    one_short = sums_for(1 << 38, [0.1, 0.4, 0.2], classes, budgets)
+    one_short = sums_for(1 << 38, [0.1, 0.6, 0.2], classes, budgets)
     decision = fairshare.decide(carriers_of(classes, budgets), [5461, 5461, 5461], one_short,
                                 settings)
     assert not decision.lowered and decision.offset == 0x80
@@ -1142,17 +1143,17 @@ def test_guard_levels_set_the_raise_and_the_lowering():
     settings = dict(SETTINGS, offset=0x100)
 
     # Below the budget but above the raise level of the reset guard
-    sums = sums_for(1 << 38, [0.8, 0.1], classes, budgets)
+    sums = sums_for(1 << 38, [0.9, 0.1], classes, budgets)
     decision = fairshare.decide(carriers, [8192, 8192], sums, settings)
     assert decision.over_budget == [True, False] and decision.raised
     decision = fairshare.decide(carriers, [8192, 8192], sums, dict(settings, **{"raise": 0xFFFF}))
     assert not decision.raised and not decision.lowered and decision.offset == 0x100
 
     # Between the two levels nothing moves the threshold
-    sums = sums_for(1 << 38, [0.5, 0.1], classes, budgets)
+    sums = sums_for(1 << 38, [0.7, 0.1], classes, budgets)
     decision = fairshare.decide(carriers, [8192, 8192], sums, settings)
     assert not decision.raised and not decision.lowered and decision.offset == 0x100
-    decision = fairshare.decide(carriers, [8192, 8192], sums, dict(settings, lower=0x8000))
+    decision = fairshare.decide(carriers, [8192, 8192], sums, dict(settings, lower=0xC000))
     assert decision.lowered and decision.offset == 0
 
     # The levels are binary32 products of the allowance, compared strictly above
@@ -1161,13 +1162,49 @@ def test_guard_levels_set_the_raise_and_the_lowering():
     decision = fairshare.decide(carriers, [8192, 8192], sums, settings)
     assert decision.lowered and decision.margin == [True, True]
     noise = decision.noise[0]
-    assert decision.raise_level[0] == fairshare.fmul(decision.allowance[0],
-                                                     fairshare.F32(0xA186 / 65536.0))
+    # With no history the window is the frame over four, and the signal sum
+    # here is a multiple of four, so the window allowance is exact.
+    assert decision.raise_level[0] == fairshare.fmul(decision.allowance[0] * fairshare.F32(0.25),
+                                                     fairshare.F32(0xCB59 / 65536.0))
     exact = dict(settings, lower=0, **{"raise": 0})
     decision = fairshare.decide(carriers, [8192, 8192], [(1 << 38 >> 6, 0), (1 << 38 >> 5, 0)],
                                 exact)
     assert decision.margin == [True, True] and not decision.raised and decision.lowered
     assert noise > 0
+
+
+def test_window_adds_three_earlier_frames():
+    classes, budgets = [1, 2], [3277, 5243]
+    carriers = carriers_of(classes, budgets)
+    quiet = sums_for(1 << 38, [0.1, 0.1], classes, budgets)
+    loud = sums_for(1 << 38, [1.5, 0.1], classes, budgets)
+
+    # One loud frame among three quiet ones stays under the raise level
+    history = [(3 * signal, 3 * noise) for signal, noise in quiet]
+    decision = fairshare.decide(carriers, [8192, 8192], loud, dict(SETTINGS, history=history))
+    assert decision.noise[0] > decision.allowance[0] and not decision.raised
+    assert decision.over_budget == [False, False]
+
+    # Three loud frames behind a quiet one do not raise it either, because
+    # the frame must be over the raise level as well
+    history = [(3 * signal, 3 * noise) for signal, noise in loud]
+    decision = fairshare.decide(carriers, [8192, 8192], quiet, dict(SETTINGS, history=history))
+    assert decision.window_noise[0] > decision.raise_level[0] and not decision.raised
+    decision = fairshare.decide(carriers, [8192, 8192], loud, dict(SETTINGS, history=history))
+    assert decision.over_budget == [True, False] and decision.raised
+
+    # A lowering needs the window and the frame at or below the lower level
+    settings = dict(SETTINGS, offset=0x100)
+    decision = fairshare.decide(carriers, [8192, 8192], quiet, dict(settings, history=history))
+    assert decision.margin == [False, True] and not decision.lowered
+    calm = [(3 * signal, 3 * noise) for signal, noise in quiet]
+    decision = fairshare.decide(carriers, [8192, 8192], quiet, dict(settings, history=calm))
+    assert decision.margin == [True, True] and decision.lowered
+
+    window = (quiet[0][1] + calm[0][1]) >> 2
+    scale = fairshare.power_of_two(fairshare.DECIMATION_LOG2_MAX - 1)
+    assert decision.window_noise[0] == fairshare.fmul(
+        fairshare.fmul(fairshare.from_int(window), scale), fairshare.KC[1])
 
 
 def test_weight_floor_and_normalization():

@@ -39,6 +39,8 @@ module vl_fsc_ctl_tb;
   // ---------------------------------------------------------------------------
   logic [TB_MAX*TB_ACC_W-1:0] acc_x;
   logic [TB_MAX*TB_ACC_W-1:0] acc_r;
+  logic [TB_MAX*TB_ACC_W-1:0] win_x;
+  logic [TB_MAX*TB_ACC_W-1:0] win_r;
   logic [         TB_MAX-1:0] enable;
   logic [       TB_MAX*2-1:0] classes;
   logic [                4:0] log2;
@@ -83,6 +85,8 @@ module vl_fsc_ctl_tb;
         .reg_act_budget  (budget[N*16-1:0]),
         .reg_signal_floor(signal_floor),
         .reg_fsc_guard   (guard),
+        .win_acc_x       (win_x[N*TB_ACC_W-1:0]),
+        .win_acc_r       (win_r[N*TB_ACC_W-1:0]),
         .ctl_done        (done[build]),
         .ctl_live        (dut_live),
         .ctl_silent      (dut_silent),
@@ -149,6 +153,8 @@ module vl_fsc_ctl_tb;
     int                         size;
     logic [TB_MAX*TB_ACC_W-1:0] acc_x;
     logic [TB_MAX*TB_ACC_W-1:0] acc_r;
+    logic [TB_MAX*TB_ACC_W-1:0] win_x;
+    logic [TB_MAX*TB_ACC_W-1:0] win_r;
     logic [TB_MAX-1:0]          enable;
     logic [TB_MAX*2-1:0]        classes;
     logic [4:0]                 log2;
@@ -185,6 +191,8 @@ module vl_fsc_ctl_tb;
     for (int c = 0; c < TB_MAX; c++) begin
       acc_x[c*TB_ACC_W+:TB_ACC_W] = {$urandom, $urandom} & {2'b00, {(TB_ACC_W - 2) {1'b1}}};
       acc_r[c*TB_ACC_W+:TB_ACC_W] = {$urandom, $urandom} & {2'b00, {(TB_ACC_W - 2) {1'b1}}};
+      win_x[c*TB_ACC_W+:TB_ACC_W] = {$urandom, $urandom} & {2'b00, {(TB_ACC_W - 2) {1'b1}}};
+      win_r[c*TB_ACC_W+:TB_ACC_W] = {$urandom, $urandom} & {2'b00, {(TB_ACC_W - 2) {1'b1}}};
       budget[c*16+:16] = 16'($urandom);
     end
     enable       = 8'($urandom);
@@ -196,6 +204,8 @@ module vl_fsc_ctl_tb;
   task automatic apply(expect_t expected);
     acc_x        = expected.acc_x;
     acc_r        = expected.acc_r;
+    win_x        = expected.win_x;
+    win_r        = expected.win_r;
     enable       = expected.enable;
     classes      = expected.classes;
     log2         = expected.log2;
@@ -288,6 +298,8 @@ module vl_fsc_ctl_tb;
     expected.guard = {lower_guard, raise_guard};
     expected.acc_x   = '0;
     expected.acc_r   = '0;
+    expected.win_x   = '0;
+    expected.win_r   = '0;
     expected.budget  = '0;
     expected.classes = '0;
     for (int c = 0; c < expected.size; c++) begin
@@ -299,7 +311,11 @@ module vl_fsc_ctl_tb;
       expected.acc_r[c*TB_ACC_W+:TB_ACC_W] = value[TB_ACC_W-1:0];
       got = got + $fscanf(file, "%h", value);
       expected.budget[c*16+:16] = value[15:0];
-      if (got != 4) return 1'b0;
+      got = got + $fscanf(file, "%h", value);
+      expected.win_x[c*TB_ACC_W+:TB_ACC_W] = value[TB_ACC_W-1:0];
+      got = got + $fscanf(file, "%h", value);
+      expected.win_r[c*TB_ACC_W+:TB_ACC_W] = value[TB_ACC_W-1:0];
+      if (got != 6) return 1'b0;
     end
     got = $fscanf(
         file,
@@ -337,6 +353,8 @@ module vl_fsc_ctl_tb;
     cycle        = 0;
     acc_x        = '0;
     acc_r        = '0;
+    win_x        = '0;
+    win_r        = '0;
     enable       = '0;
     classes      = '0;
     log2         = 5'd15;

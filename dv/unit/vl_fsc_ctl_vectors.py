@@ -8,7 +8,7 @@ The expected values follow the interface specification, section 5.5, in
 NumPy binary32. Each line holds one frame evaluation:
 
     group carriers enable log2 floor raise lower
-    (class acc_x acc_r budget) per carrier
+    (class acc_x acc_r budget win_x win_r) per carrier
     live silent over_share over_budget margin
     share per carrier
 
@@ -28,8 +28,8 @@ KC = [np.array(bits, dtype=np.uint32).view(np.float32).item() for bits in KC_BIT
 ACC_MAX = (1 << 47) - 1
 FIELD_MAX = 0xFFFF
 SEED = 20261220
-RAISE_RESET = 0xA186
-LOWER_RESET = 0x50F4
+RAISE_RESET = 0xCB59
+LOWER_RESET = 0x8FF6
 
 
 def normal(value):
@@ -43,10 +43,12 @@ def scale(power):
     return F32(2.0 ** power)
 
 
-def evaluate(enable, classes, log2, floor, raise_guard, lower_guard, acc_x, acc_r, budget):
+def evaluate(enable, classes, log2, floor, raise_guard, lower_guard, acc_x, acc_r, budget,
+             win_x, win_r):
     """Section 5.5 of the interface specification for one measured frame."""
     count = len(enable)
-    sig, noise, allow, upper, lower = [], [], [], [], []
+    sig, noise, allow, upper, lower, window = [], [], [], [], [], []
+    frame_upper, frame_lower = [], []
     r = normal(F32(float(raise_guard)) * scale(-16))
     l = normal(F32(float(lower_guard)) * scale(-16))
     for c in range(count):
@@ -58,8 +60,14 @@ def evaluate(enable, classes, log2, floor, raise_guard, lower_guard, acc_x, acc_
         sig.append(s)
         noise.append(n)
         allow.append(q)
-        upper.append(normal(q * r))
-        lower.append(normal(q * l))
+        ws = normal(F32(float(win_x[c])) * scale(7 - k))
+        wn = normal(normal(F32(float(win_r[c])) * scale(7 - k)) * F32(KC[k]))
+        wq = normal(normal(ws * b) * b)
+        window.append(wn)
+        upper.append(normal(wq * r))
+        lower.append(normal(wq * l))
+        frame_upper.append(normal(q * r))
+        frame_lower.append(normal(q * l))
     limit = normal(F32(float(floor)) * scale(log2 + 8))
 
     silent = [bool(enable[c]) and sig[c] < limit for c in range(count)]
@@ -84,8 +92,10 @@ def evaluate(enable, classes, log2, floor, raise_guard, lower_guard, acc_x, acc_
             total_allow = allow[c] if total_allow is None else normal(total_allow + allow[c])
             total_noise = noise[c] if total_noise is None else normal(total_noise + noise[c])
 
-    result["over_budget"] = any(live[c] and noise[c] > upper[c] for c in range(count))
-    result["margin"] = all(noise[c] <= lower[c] for c in range(count) if live[c])
+    result["over_budget"] = any(live[c] and window[c] > upper[c] and noise[c] > frame_upper[c]
+                                for c in range(count))
+    result["margin"] = all(window[c] <= lower[c] and noise[c] <= frame_lower[c]
+                           for c in range(count) if live[c])
     for c in range(count):
         if not live[c]:
             continue
@@ -143,9 +153,15 @@ def random_case(rng, count, group, enable_rate=0.85, floor=None):
     if floor is None:
         floor = rng.choice((0, rng.randint(0, 300), rng.randint(0, FIELD_MAX)))
     raise_guard, lower_guard = random_guard(rng)
+    # Half the frames see a window of their own sums, the rest an unrelated one.
+    if rng.random() < 0.5:
+        win_x, win_r = list(acc_x), list(acc_r)
+    else:
+        win_x = [decade_value(rng, 0, 14.1) for _ in range(count)]
+        win_r = [min(ACC_MAX, int(x * 10 ** rng.uniform(-6, 0.5))) for x in win_x]
     return dict(group=group, enable=enable, classes=classes, log2=log2, floor=floor,
                 raise_guard=raise_guard, lower_guard=lower_guard, acc_x=acc_x, acc_r=acc_r,
-                budget=budget)
+                budget=budget, win_x=win_x, win_r=win_r)
 
 
 def floor_for(sig_sum, log2, k):
@@ -236,6 +252,8 @@ def edge_case(rng, count, margin, above):
             n = normal(normal(F32(float(acc_r)) * scale(7 - k)) * F32(KC[k]))
             if (n > level) if above else (n == level):
                 case["acc_r"][0] = acc_r
+                case["win_x"] = list(case["acc_x"])
+                case["win_r"] = list(case["acc_r"])
                 return case
     raise RuntimeError("no edge found")
 
@@ -260,6 +278,8 @@ def build_cases():
     extremes = random_case(rng, 8, "extremes", enable_rate=1.0, floor=0)
     extremes["acc_x"] = [ACC_MAX] * 8
     extremes["acc_r"] = [ACC_MAX, 1, 0, ACC_MAX, 1 << 46, 3, ACC_MAX, 0]
+    extremes["win_x"] = list(extremes["acc_x"])
+    extremes["win_r"] = list(extremes["acc_r"])
     extremes["budget"] = [FIELD_MAX, 1, 0, 0x8000, FIELD_MAX, 0, 1, 2]
     extremes["classes"] = [0, 1, 2, 3, 3, 2, 1, 0]
     cases.append(extremes)
@@ -273,7 +293,7 @@ def write(path, cases):
             count = len(case["enable"])
             result = evaluate(case["enable"], case["classes"], case["log2"], case["floor"],
                               case["raise_guard"], case["lower_guard"], case["acc_x"],
-                              case["acc_r"], case["budget"])
+                              case["acc_r"], case["budget"], case["win_x"], case["win_r"])
             group = stats.setdefault(case["group"], [0, 0, 0])
             group[0] += 1
             group[1] += result["ties"]
@@ -287,7 +307,8 @@ def write(path, cases):
                       "%x" % case["raise_guard"], "%x" % case["lower_guard"]]
             for c in range(count):
                 fields += ["%x" % case["classes"][c], "%x" % case["acc_x"][c],
-                           "%x" % case["acc_r"][c], "%x" % case["budget"][c]]
+                           "%x" % case["acc_r"][c], "%x" % case["budget"][c],
+                           "%x" % case["win_x"][c], "%x" % case["win_r"][c]]
             fields += ["%x" % mask(result["live"]), "%x" % mask(result["silent"]),
                        "%x" % mask(result["over_share"]), "%x" % int(result["over_budget"]),
                        "%x" % int(result["margin"])]

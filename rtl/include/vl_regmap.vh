@@ -177,5 +177,5 @@ localparam [15:0] VL_THRESH_RESET    = 16'h4000;
 localparam [3:0]  VL_WINDOW_RESET    = 4'd4;
 localparam [15:0] VL_LIMIT_RESET     = 16'h7FFF;
 localparam [4:0]  VL_FRAME_RESET     = 5'd15;
-localparam [15:0] VL_RAISE_RESET     = 16'hA186;
-localparam [15:0] VL_LOWER_RESET     = 16'h50F4;
+localparam [15:0] VL_RAISE_RESET     = 16'hCB59;
+localparam [15:0] VL_LOWER_RESET     = 16'h8FF6;

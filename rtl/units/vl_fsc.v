@@ -330,6 +330,8 @@ module vl_fsc #(
   wire [                          4:0] meas_log2;
 
   wire                                 ctl_done;
+  wire [NUM_CARRIERS*VL_FSC_ACC_W-1:0] win_acc_x;
+  wire [NUM_CARRIERS*VL_FSC_ACC_W-1:0] win_acc_r;
   wire [             NUM_CARRIERS-1:0] ctl_live;
   wire [             NUM_CARRIERS-1:0] ctl_silent;
   wire [             NUM_CARRIERS-1:0] ctl_over_share;
@@ -373,6 +375,8 @@ module vl_fsc #(
       .reg_act_budget  (reg_act_budget),
       .reg_signal_floor(reg_fsc_cfg[31:16]),
       .reg_fsc_guard   (reg_fsc_guard),
+      .win_acc_x       (win_acc_x),
+      .win_acc_r       (win_acc_r),
       .ctl_done        (ctl_done),
       .ctl_live        (ctl_live),
       .ctl_silent      (ctl_silent),
@@ -464,6 +468,23 @@ module vl_fsc #(
   assign fsc_dec_used = fsc_dec_any && fsc_dec_fit && reg_fsc_cfg[VL_FSC_CFG_EN]
                      && fsc_res_valid[fsc_dec_slot] && (fsc_res_rec[fsc_dec_slot] == fsc_dec_rec);
   assign fsc_dec_update = fsc_dec_used && (|fsc_res_live[fsc_dec_slot]);
+
+  // Every update pushes the sums of its frame into the window.
+  vl_fsc_window #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_window (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .meas_acc_x      (meas_acc_x),
+      .meas_acc_r      (meas_acc_r),
+      .win_capture     (ctl_done),
+      .win_capture_slot(fsc_meas_rec[0]),
+      .win_live        (ctl_live),
+      .win_push        (fsc_dec_update),
+      .win_push_slot   (fsc_dec_slot),
+      .win_acc_x       (win_acc_x),
+      .win_acc_r       (win_acc_r)
+  );
 
   // The silent event leaves in the decision cycle, so STATUS.SILENT is set at
   // the decision edge together with SHARE.

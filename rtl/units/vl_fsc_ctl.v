@@ -20,6 +20,10 @@ module vl_fsc_ctl #(
     input wire [               15:0] reg_signal_floor,
     input wire [               31:0] reg_fsc_guard,
 
+    // four-frame window sums
+    input wire [NUM_CARRIERS*48-1:0] win_acc_x,
+    input wire [NUM_CARRIERS*48-1:0] win_acc_r,
+
     // evaluation
     output reg                       ctl_done,
     output reg [   NUM_CARRIERS-1:0] ctl_live,
@@ -82,16 +86,17 @@ module vl_fsc_ctl #(
   localparam integer CTL_ST_W = 4;
   localparam [CTL_ST_W-1:0] ST_IDLE = 4'd0;
   localparam [CTL_ST_W-1:0] ST_CONVERT = 4'd1;  // S, N, b and the floor
-  localparam [CTL_ST_W-1:0] ST_FRACTION = 4'd2;  // r and l
-  localparam [CTL_ST_W-1:0] ST_SCALE = 4'd3;  // N = N*Kc, Q = S*b
-  localparam [CTL_ST_W-1:0] ST_ALLOW = 4'd4;  // Q = Q*b
-  localparam [CTL_ST_W-1:0] ST_LEVEL = 4'd5;  // R = Q*r, L = Q*l
-  localparam [CTL_ST_W-1:0] ST_JUDGE = 4'd6;  // silent, over R, margin
-  localparam [CTL_ST_W-1:0] ST_SUM = 4'd7;  // SQ and SN
-  localparam [CTL_ST_W-1:0] ST_INVERT = 4'd8;  // 1/N and 1/SN
-  localparam [CTL_ST_W-1:0] ST_PRODUCT = 4'd9;  // share tests and ratios
-  localparam [CTL_ST_W-1:0] ST_ROOT = 4'd10;  // sqrt(N/S)
-  localparam [CTL_ST_W-1:0] ST_FINISH = 4'd11;
+  localparam [CTL_ST_W-1:0] ST_WINDOW = 4'd2;  // Sw and Nw
+  localparam [CTL_ST_W-1:0] ST_FRACTION = 4'd3;  // r and l
+  localparam [CTL_ST_W-1:0] ST_SCALE = 4'd4;  // N = N*Kc, Q = S*b, same for the window
+  localparam [CTL_ST_W-1:0] ST_ALLOW = 4'd5;  // Q = Q*b, Qw = Qw*b
+  localparam [CTL_ST_W-1:0] ST_LEVEL = 4'd6;  // R = Qw*r, L = Qw*l, same for the frame
+  localparam [CTL_ST_W-1:0] ST_JUDGE = 4'd7;  // silent, over R, margin
+  localparam [CTL_ST_W-1:0] ST_SUM = 4'd8;  // SQ and SN
+  localparam [CTL_ST_W-1:0] ST_INVERT = 4'd9;  // 1/N and 1/SN
+  localparam [CTL_ST_W-1:0] ST_PRODUCT = 4'd10;  // share tests and ratios
+  localparam [CTL_ST_W-1:0] ST_ROOT = 4'd11;  // sqrt(N/S)
+  localparam [CTL_ST_W-1:0] ST_FINISH = 4'd12;
 
   localparam integer CVT_OP_W = 3;
   localparam [CVT_OP_W-1:0] CVT_SIG = 3'd0;
@@ -100,6 +105,8 @@ module vl_fsc_ctl #(
   localparam [CVT_OP_W-1:0] CVT_FLOOR = 3'd3;
   localparam [CVT_OP_W-1:0] CVT_RAISE = 3'd4;
   localparam [CVT_OP_W-1:0] CVT_LOWER = 3'd5;
+  localparam [CVT_OP_W-1:0] CVT_SIG_WIN = 3'd6;
+  localparam [CVT_OP_W-1:0] CVT_NOISE_WIN = 3'd7;
 
   localparam integer MUL_OP_W = 4;
   localparam [MUL_OP_W-1:0] MUL_NOISE = 4'd0;  // N*Kc
@@ -109,8 +116,13 @@ module vl_fsc_ctl #(
   localparam [MUL_OP_W-1:0] MUL_RIGHT = 4'd4;  // SN*Q
   localparam [MUL_OP_W-1:0] MUL_SHARE = 4'd5;  // N*(1/SN)
   localparam [MUL_OP_W-1:0] MUL_RATIO = 4'd6;  // S*(1/N)
-  localparam [MUL_OP_W-1:0] MUL_RAISE = 4'd7;  // Q*r
-  localparam [MUL_OP_W-1:0] MUL_LOWER = 4'd8;  // Q*l
+  localparam [MUL_OP_W-1:0] MUL_RAISE = 4'd7;  // Qw*r
+  localparam [MUL_OP_W-1:0] MUL_LOWER = 4'd8;  // Qw*l
+  localparam [MUL_OP_W-1:0] MUL_NOISE_WIN = 4'd9;  // Nw*Kc
+  localparam [MUL_OP_W-1:0] MUL_PART_WIN = 4'd10;  // Sw*b
+  localparam [MUL_OP_W-1:0] MUL_ALLOW_WIN = 4'd11;  // (Sw*b)*b
+  localparam [MUL_OP_W-1:0] MUL_RAISE_FRAME = 4'd12;  // Q*r
+  localparam [MUL_OP_W-1:0] MUL_LOWER_FRAME = 4'd13;  // Q*l
 
   localparam ADD_ALLOW = 1'b0;
   localparam ADD_NOISE = 1'b1;
@@ -131,6 +143,8 @@ module vl_fsc_ctl #(
   wire [ CTL_ACC_W-1:0] ctl_acc_r [0:NUM_CARRIERS-1];
   wire [VL_CLASS_W-1:0] ctl_class [0:NUM_CARRIERS-1];
   wire [ CTL_ACC_W-1:0] ctl_budget[0:NUM_CARRIERS-1];
+  wire [ CTL_ACC_W-1:0] ctl_win_x [0:NUM_CARRIERS-1];
+  wire [ CTL_ACC_W-1:0] ctl_win_r [0:NUM_CARRIERS-1];
 
   genvar carrier;
   generate
@@ -138,6 +152,8 @@ module vl_fsc_ctl #(
       assign ctl_acc_x[carrier] = meas_acc_x[carrier*CTL_ACC_W+:CTL_ACC_W];
       assign ctl_acc_r[carrier] = meas_acc_r[carrier*CTL_ACC_W+:CTL_ACC_W];
       assign ctl_class[carrier] = meas_class[carrier*VL_CLASS_W+:VL_CLASS_W];
+      assign ctl_win_x[carrier] = win_acc_x[carrier*CTL_ACC_W+:CTL_ACC_W];
+      assign ctl_win_r[carrier] = win_acc_r[carrier*CTL_ACC_W+:CTL_ACC_W];
       assign ctl_budget[carrier] = {
         {(CTL_ACC_W - VL_BUDGET_W) {1'b0}}, reg_act_budget[carrier*VL_BUDGET_W+:VL_BUDGET_W]
       };
@@ -164,9 +180,11 @@ module vl_fsc_ctl #(
   always @(*) begin
     case (ctl_state)
       ST_CONVERT:  ctl_last_part = CTL_PART_THREE;
+      ST_WINDOW:   ctl_last_part = CTL_PART_ONE;
       ST_FRACTION: ctl_last_part = CTL_PART_ONE;
-      ST_SCALE:    ctl_last_part = CTL_PART_ONE;
-      ST_LEVEL:    ctl_last_part = CTL_PART_ONE;
+      ST_SCALE:    ctl_last_part = CTL_PART_THREE;
+      ST_ALLOW:    ctl_last_part = CTL_PART_ONE;
+      ST_LEVEL:    ctl_last_part = CTL_PART_THREE;
       ST_SUM:      ctl_last_part = CTL_PART_ONE;
       ST_INVERT:   ctl_last_part = CTL_PART_ONE;
       ST_PRODUCT:  ctl_last_part = CTL_PART_THREE;
@@ -178,13 +196,17 @@ module vl_fsc_ctl #(
   // Working values per carrier
   // ---------------------------------------------------------------------------
   // ctl_aux holds b, then R, then 1/N, then S/N
-  reg  [    CTL_FP_W-1:0] ctl_sig                              [0:NUM_CARRIERS-1];
-  reg  [    CTL_FP_W-1:0] ctl_noise                            [0:NUM_CARRIERS-1];
-  reg  [    CTL_FP_W-1:0] ctl_allow                            [0:NUM_CARRIERS-1];
-  reg  [    CTL_FP_W-1:0] ctl_aux                              [0:NUM_CARRIERS-1];
-  reg  [   CTL_MAG_W-1:0] ctl_lower                            [0:NUM_CARRIERS-1];
-  reg  [  CTL_HALF_W-1:0] ctl_share_part                       [0:NUM_CARRIERS-1];
-  reg  [  CTL_HALF_W-1:0] ctl_evm_part                         [0:NUM_CARRIERS-1];
+  reg  [    CTL_FP_W-1:0] ctl_sig                                          [0:NUM_CARRIERS-1];
+  reg  [    CTL_FP_W-1:0] ctl_noise                                        [0:NUM_CARRIERS-1];
+  reg  [    CTL_FP_W-1:0] ctl_allow                                        [0:NUM_CARRIERS-1];
+  reg  [    CTL_FP_W-1:0] ctl_aux                                          [0:NUM_CARRIERS-1];
+  reg  [    CTL_FP_W-1:0] ctl_noise_win                                    [0:NUM_CARRIERS-1];
+  reg  [    CTL_FP_W-1:0] ctl_allow_win                                    [0:NUM_CARRIERS-1];
+  reg  [   CTL_MAG_W-1:0] ctl_lower                                        [0:NUM_CARRIERS-1];
+  reg  [   CTL_MAG_W-1:0] ctl_raise_frame                                  [0:NUM_CARRIERS-1];
+  reg  [   CTL_MAG_W-1:0] ctl_lower_frame                                  [0:NUM_CARRIERS-1];
+  reg  [  CTL_HALF_W-1:0] ctl_share_part                                   [0:NUM_CARRIERS-1];
+  reg  [  CTL_HALF_W-1:0] ctl_evm_part                                     [0:NUM_CARRIERS-1];
 
   reg  [   CTL_MAG_W-1:0] ctl_floor;
   reg  [    CTL_FP_W-1:0] ctl_raise_frac;
@@ -209,6 +231,10 @@ module vl_fsc_ctl #(
   wire [    CTL_FP_W-1:0] ctl_allow_pick = ctl_allow[ctl_pick];
   wire [    CTL_FP_W-1:0] ctl_aux_pick = ctl_aux[ctl_pick];
   wire [   CTL_MAG_W-1:0] ctl_lower_pick = ctl_lower[ctl_pick];
+  wire [   CTL_MAG_W-1:0] ctl_raise_frame_pick = ctl_raise_frame[ctl_pick];
+  wire [   CTL_MAG_W-1:0] ctl_lower_frame_pick = ctl_lower_frame[ctl_pick];
+  wire [    CTL_FP_W-1:0] ctl_noise_win_pick = ctl_noise_win[ctl_pick];
+  wire [    CTL_FP_W-1:0] ctl_allow_win_pick = ctl_allow_win[ctl_pick];
   wire [    CTL_FP_W-1:0] ctl_corr_pick;
   wire [   CTL_EXP_W-1:0] ctl_dec_pick;
   wire                    ctl_working;
@@ -285,6 +311,18 @@ module vl_fsc_ctl #(
         endcase
       end
 
+      ST_WINDOW: begin
+        cvt_issue = ctl_working;
+        cvt_scale = ctl_dec_pick;
+        if (ctl_part == CTL_PART_ZERO) begin
+          cvt_op  = CVT_SIG_WIN;
+          cvt_int = ctl_win_x[ctl_pick];
+        end else begin
+          cvt_op  = CVT_NOISE_WIN;
+          cvt_int = ctl_win_r[ctl_pick];
+        end
+      end
+
       ST_FRACTION: begin
         cvt_issue = ctl_working & ctl_first;
         cvt_scale = CTL_BUDGET_SCALE;
@@ -299,34 +337,66 @@ module vl_fsc_ctl #(
 
       ST_SCALE: begin
         mul_issue = ctl_working;
-        if (ctl_part == CTL_PART_ZERO) begin
-          mul_op = MUL_NOISE;
-          mul_a  = ctl_noise_pick;
-          mul_b  = ctl_corr_pick;
-        end else begin
-          mul_op = MUL_PART;
-          mul_a  = ctl_sig_pick;
-          mul_b  = ctl_aux_pick;
-        end
+        case (ctl_part)
+          CTL_PART_ZERO: begin
+            mul_op = MUL_NOISE;
+            mul_a  = ctl_noise_pick;
+            mul_b  = ctl_corr_pick;
+          end
+          CTL_PART_ONE: begin
+            mul_op = MUL_PART;
+            mul_a  = ctl_sig_pick;
+            mul_b  = ctl_aux_pick;
+          end
+          CTL_PART_TWO: begin
+            mul_op = MUL_NOISE_WIN;
+            mul_a  = ctl_noise_win_pick;
+            mul_b  = ctl_corr_pick;
+          end
+          default: begin
+            mul_op = MUL_PART_WIN;
+            mul_a  = ctl_allow_win_pick;
+            mul_b  = ctl_aux_pick;
+          end
+        endcase
       end
 
       ST_ALLOW: begin
         mul_issue = ctl_working;
-        mul_op    = MUL_ALLOW;
-        mul_a     = ctl_allow_pick;
         mul_b     = ctl_aux_pick;
+        if (ctl_part == CTL_PART_ZERO) begin
+          mul_op = MUL_ALLOW;
+          mul_a  = ctl_allow_pick;
+        end else begin
+          mul_op = MUL_ALLOW_WIN;
+          mul_a  = ctl_allow_win_pick;
+        end
       end
 
       ST_LEVEL: begin
         mul_issue = ctl_working;
-        mul_a     = ctl_allow_pick;
-        if (ctl_part == CTL_PART_ZERO) begin
-          mul_op = MUL_RAISE;
-          mul_b  = ctl_raise_frac;
-        end else begin
-          mul_op = MUL_LOWER;
-          mul_b  = ctl_lower_frac;
-        end
+        case (ctl_part)
+          CTL_PART_ZERO: begin
+            mul_op = MUL_RAISE;
+            mul_a  = ctl_allow_win_pick;
+            mul_b  = ctl_raise_frac;
+          end
+          CTL_PART_ONE: begin
+            mul_op = MUL_LOWER;
+            mul_a  = ctl_allow_win_pick;
+            mul_b  = ctl_lower_frac;
+          end
+          CTL_PART_TWO: begin
+            mul_op = MUL_RAISE_FRAME;
+            mul_a  = ctl_allow_pick;
+            mul_b  = ctl_raise_frac;
+          end
+          default: begin
+            mul_op = MUL_LOWER_FRAME;
+            mul_a  = ctl_allow_pick;
+            mul_b  = ctl_lower_frac;
+          end
+        endcase
       end
 
       ST_JUDGE: begin
@@ -404,7 +474,8 @@ module vl_fsc_ctl #(
 
   always @(*) begin
     case (ctl_state)
-      ST_CONVERT:  ctl_state_next = ST_FRACTION;
+      ST_CONVERT:  ctl_state_next = ST_WINDOW;
+      ST_WINDOW:   ctl_state_next = ST_FRACTION;
       ST_FRACTION: ctl_state_next = ST_SCALE;
       ST_SCALE:    ctl_state_next = ST_ALLOW;
       ST_ALLOW:    ctl_state_next = ST_LEVEL;
@@ -595,15 +666,19 @@ module vl_fsc_ctl #(
   // ---------------------------------------------------------------------------
   // Judgement, two stages
   // ---------------------------------------------------------------------------
-  // Silent S < floor, over the raise level N > R, margin N <= L. Operands
+  // Silent S < floor. Over the raise level and margin take the window and
+  // the frame both: Nw > R and N > Q*r, Nw <= L and N <= Q*l. Operands
   // are never negative, so their bit patterns order as integers.
   reg                 judge_valid_s1;
   reg                 judge_enable_s1;
   reg [CTL_IDX_W-1:0] judge_idx_s1;
   reg [CTL_MAG_W-1:0] judge_sig_s1;
   reg [CTL_MAG_W-1:0] judge_noise_s1;
+  reg [CTL_MAG_W-1:0] judge_noise_win_s1;
   reg [CTL_MAG_W-1:0] judge_raise_s1;
   reg [CTL_MAG_W-1:0] judge_lower_s1;
+  reg [CTL_MAG_W-1:0] judge_raise_frame_s1;
+  reg [CTL_MAG_W-1:0] judge_lower_frame_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -618,14 +693,18 @@ module vl_fsc_ctl #(
     judge_idx_s1 <= ctl_pick;
     judge_sig_s1 <= ctl_sig_pick[CTL_MAG_W-1:0];
     judge_noise_s1 <= ctl_noise_pick[CTL_MAG_W-1:0];
+    judge_noise_win_s1 <= ctl_noise_win_pick[CTL_MAG_W-1:0];
     judge_raise_s1 <= ctl_aux_pick[CTL_MAG_W-1:0];
     judge_lower_s1 <= ctl_lower_pick;
+    judge_raise_frame_s1 <= ctl_raise_frame_pick;
+    judge_lower_frame_s1 <= ctl_lower_frame_pick;
   end
 
   wire judge_silent = judge_sig_s1 < ctl_floor;
   wire judge_live = judge_enable_s1 & !judge_silent;
-  wire judge_over = judge_noise_s1 > judge_raise_s1;
-  wire judge_margin = judge_noise_s1 <= judge_lower_s1;
+  wire judge_over = (judge_noise_win_s1 > judge_raise_s1) & (judge_noise_s1 > judge_raise_frame_s1);
+  wire judge_margin = (judge_noise_win_s1 <= judge_lower_s1) &
+      (judge_noise_s1 <= judge_lower_frame_s1);
 
   // ---------------------------------------------------------------------------
   // Truncation to Q0.16
@@ -681,6 +760,8 @@ module vl_fsc_ctl #(
         CVT_BUDGET: ctl_aux[cvt_done_idx] <= cvt_scaled;
         CVT_RAISE:  ctl_raise_frac <= cvt_scaled;
         CVT_LOWER:  ctl_lower_frac <= cvt_scaled;
+        CVT_SIG_WIN:   ctl_allow_win[cvt_done_idx] <= cvt_scaled;
+        CVT_NOISE_WIN: ctl_noise_win[cvt_done_idx] <= cvt_scaled;
         default:    ctl_floor <= cvt_scaled[CTL_MAG_W-1:0];
       endcase
     end
@@ -688,12 +769,17 @@ module vl_fsc_ctl #(
     if (mul_valid) begin
       case (mul_done_op)
         MUL_NOISE: ctl_noise[mul_done_idx] <= mul_y;
-        MUL_PART:  ctl_allow[mul_done_idx] <= mul_y;
+        MUL_PART: ctl_allow[mul_done_idx] <= mul_y;
         MUL_ALLOW: ctl_allow[mul_done_idx] <= mul_y;
-        MUL_LEFT:  ctl_left <= mul_y[CTL_MAG_W-1:0];
+        MUL_LEFT: ctl_left <= mul_y[CTL_MAG_W-1:0];
         MUL_RATIO: ctl_aux[mul_done_idx] <= mul_y;
         MUL_RAISE: ctl_aux[mul_done_idx] <= mul_y;
         MUL_LOWER: ctl_lower[mul_done_idx] <= mul_y[CTL_MAG_W-1:0];
+        MUL_NOISE_WIN: ctl_noise_win[mul_done_idx] <= mul_y;
+        MUL_PART_WIN: ctl_allow_win[mul_done_idx] <= mul_y;
+        MUL_ALLOW_WIN: ctl_allow_win[mul_done_idx] <= mul_y;
+        MUL_RAISE_FRAME: ctl_raise_frame[mul_done_idx] <= mul_y[CTL_MAG_W-1:0];
+        MUL_LOWER_FRAME: ctl_lower_frame[mul_done_idx] <= mul_y[CTL_MAG_W-1:0];
         default: begin
         end
       endcase
