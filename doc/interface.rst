@@ -407,11 +407,21 @@ carrier order), for each enabled carrier ``c`` of class ``k``:
 * noise ``N_c = fl(A_r[c]) * 2^(7-k) * Kc[k]``,
 * allowance ``Q_c = S_c * b_c * b_c`` with ``b_c = fl(B_c) * 2^-16`` and
   ``B_c`` the budget in force,
-* raise level ``R_c = Q_c * r`` and lower level ``L_c = Q_c * l``, with
-  ``r = fl(RAISE) * 2^-16`` and ``l = fl(LOWER) * 2^-16`` from ``FSC_GUARD``,
+* window signal ``Sw_c = fl(W_x[c]) * 2^(7-k)``, window noise
+  ``Nw_c = fl(W_r[c]) * 2^(7-k) * Kc[k]`` and window allowance
+  ``Qw_c = Sw_c * b_c * b_c``,
+* raise levels ``R_c = Qw_c * r`` and ``Rf_c = Q_c * r``, lower levels
+  ``L_c = Qw_c * l`` and ``Lf_c = Q_c * l``, with ``r = fl(RAISE) * 2^-16``
+  and ``l = fl(LOWER) * 2^-16`` from ``FSC_GUARD``,
 
 where ``fl`` converts an integer to binary32. The scale by ``2^(7-k)`` makes
 the sums of every class count per slot.
+
+The window sums are ``W_x[c] = floor((A_x[c] + H1_x[c] + H2_x[c] + H3_x[c]) / 4)``
+and the same for ``W_r``, where ``H1`` to ``H3`` hold the sums of the frames
+of the last three updates, ``H1`` the latest. Every update pushes the sums of
+its own frame into ``H1`` and drops ``H3``, with zero for a carrier that was
+not live in that frame. Reset clears ``H1`` to ``H3``, and a commit keeps them.
 
 The controller runs while ``FSC_CFG.FSC_EN`` is set. While it is clear no frame
 is used, so the weights and ``O`` keep their values, and an update decided
@@ -421,18 +431,21 @@ with ``FRAME_LOG2`` in force when the frame started. A silent carrier sets
 live. When no carrier is live, nothing else happens. Otherwise, with
 ``SQ = sum Q_c`` and ``SN = sum N_c`` over the live carriers:
 
-* a live carrier is over its raise level when ``N_c > R_c`` and has margin
-  when ``N_c <= L_c``,
+* a live carrier is over its raise level when ``Nw_c > R_c`` and
+  ``N_c > Rf_c``, and has margin when ``Nw_c <= L_c`` and ``N_c <= Lf_c``,
 * a live carrier is over its share when ``N_c * SQ > SN * Q_c``.
 
 ``RAISE`` and ``LOWER`` are fractions of the allowance, that is of the
-squared budget. The reset values 0xA186 and 0x50F4 put the raise level
-2 dB and the lower level 5 dB below the budget, in EVM. The raise guard
-covers the error of the estimate against a matched filter (up to about
-0.5 dB over a dozen frames) and the scatter of the noise between the
-frames that one update stands for. The further 3 dB keep a threshold that was
-just raised from being lowered by the next frame. ``LOWER`` must be below
-``RAISE``, because a raise takes precedence over a lowering.
+squared budget. The reset values 0xCB59 and 0x8FF6 put the raise level
+1 dB and the lower level 2.5 dB below the budget, in EVM. The noise of one
+frame scatters by several dB from frame to frame, because the CFR removes
+few peaks in a frame and all carriers see the same peaks, so a single frame
+is a poor estimate of the EVM that a matched filter measures. The window
+averages the powers of four frames, which brings the two levels close to
+the budget. It lags the threshold by up to three updates, so the frame
+itself must also be over the raise level (or at the lower level) to stop a
+raise or a lowering running on after the noise has moved. ``LOWER`` must be
+below ``RAISE``, because a raise takes precedence over a lowering.
 
 The threshold in force is ``T = min(0xFFFF, THRESH + O)``, with ``O`` an
 offset that reset clears and a commit keeps. The raise test uses the
@@ -835,7 +848,7 @@ Addr     Name          Access  Reset         Fields
 0x02C    FSC_CFG       RW      0x01000108    [7:0] WEIGHT_STEP (Q0.8), [8] FSC_EN,
                                              [31:16] SIGNAL_FLOOR
 0x030    FSC_THR       RW      0x7FFF0100    [15:0] THR_STEP, [31:16] THR_MAX
-0x034    FSC_GUARD     RW      0x50F4A186    [15:0] RAISE (Q0.16), [31:16] LOWER
+0x034    FSC_GUARD     RW      0x8FF6CB59    [15:0] RAISE (Q0.16), [31:16] LOWER
                                              (Q0.16), fractions of the allowance
 0x040    ADP_CFG       RW      0x0CCD4000    [15:0] MU (Q1.15), [31:16] MARGIN (Q0.16)
 0x044    ADP_LAMBDA    RW      0x00008000    [23:0] LAMBDA (Q0.24), floor 0x008000
@@ -1096,7 +1109,11 @@ cycles after the last slot of that frame has left pass 2. It then holds
 lowest bits), ``meas_enable`` and ``meas_class`` (the carriers in force for
 the frame) and ``meas_log2`` until the next ``meas_done``. ``meas_log2`` is
 ``FRAME_LOG2`` in the cycle that ends with edge ``F-1``, or its reset value
-for the frame of slot 0. ``vl_fsc_ctl`` evaluates section 5.5 from them in
+for the frame of slot 0. ``vl_fsc_window`` holds ``H1`` to ``H3`` and gives
+the window sums ``win_acc_x`` and ``win_acc_r`` two cycles after
+``meas_done``. It takes the sums of a frame, zeroed for a carrier that is
+not live, at ``ctl_done`` into a slot by frame parity, and pushes the slot
+of the frame that an update is decided on. ``vl_fsc_ctl`` evaluates section 5.5 from them in
 binary32 with one multiplier and one adder, and raises ``ctl_done`` within
 1,024 cycles of ``meas_done`` (a ``meas_done`` that arrives first restarts
 the evaluation from the new sums) with the per-carrier flags ``ctl_live``,

@@ -623,16 +623,19 @@ Test                 Stimulus and checks
                      The update period is not assumed, only its bounds.
 ``fsc_build``        Short run with as many carriers as the build has, on builds of 1, 2, 5
                      and 8 carriers (``fsc_car1`` to ``fsc_car8``).
-``fsc_papr``         The CFR targets on eight carriers of classes 0, 1 and 2 (one of class 0),
-                     QPSK and 16-QAM, at rms 0.15, budgets 3 % to 8 %, with the class-0
-                     carrier on the 3 % budget. The controller runs for 200,000 slots, then
-                     196,608 slots are
-                     measured: ``ccdf7_z`` at most 2, ``cfr_oob`` at most -60 dBc, and for every
-                     carrier ``cfr_evm_c`` within the budget and ``cfr_share_c`` within 1 dB.
+``fsc_papr``         The CFR targets on the standard layout: eight carriers of classes 1 and 2,
+                     QPSK and 16-QAM in turn, at rms 0.15, budgets 3 % to 8 %. The controller
+                     runs for 200,000 slots, then 196,608 slots are measured: ``ccdf7_z`` at
+                     most 2, ``cfr_oob`` at most -60 dBc, and for every carrier ``cfr_evm_c``
+                     within the budget and ``cfr_share_c`` within 1 dB.
+``fsc_papr_mix``     ``fsc_papr`` on the mixed layout (``+MIXED``): the same frequencies with
+                     classes 0, 1 and 2, one carrier of class 0 on the 3 % budget, QPSK and
+                     16-QAM, budgets 3 % to 8 %. Same checks.
 ===================  ============================================================================
 
-The target run ``fsc_papr_long`` of ``dv/cases/targets.txt`` measures
-1,048,576 slots and holds ``papr`` to 7.0 dB in place of ``ccdf7_z``.
+The target runs ``fsc_papr_long`` to ``fsc_papr_long3`` of
+``dv/cases/targets.txt`` take the mixed layout on three seeds, measure
+1,048,576 slots and hold ``papr`` to 7.0 dB in place of ``ccdf7_z``.
 
 4.3 Unit testbench of the Newton engine
 ---------------------------------------
@@ -662,7 +665,9 @@ test-unit``), because its flags and ``SHARE`` values depend on rounding at
 edges that frame sums from the top level reach only by chance. A NumPy
 script (``dv/unit/vl_fsc_ctl_vectors.py``) evaluates each case in binary32
 from the specification and writes the sums, budgets, floor and expected
-results into ``build/unit``. Most cases take the reset value of
+results into ``build/unit``. Half the random cases give the window sums of
+``vl_fsc_window`` the frame's own sums and half unrelated ones, and the edge
+cases give them the frame's own. Most cases take the reset value of
 ``FSC_GUARD``, the others random or extreme guard fields (zero, 0xFFFF, a
 lower level above the raise level). The expected ``SHARE`` fields are the exact
 truncated values of the binary32 operands.
@@ -684,8 +689,10 @@ Group             Stimulus
 ``all_silent``    Every enabled carrier silent, so no carrier is live.
 ``zero_sums``     Zero noise, zero signal or both, with a zero floor.
 ``classes``       Every class on every carrier position.
-``budget_edges``  ``N_c == R_c`` exactly, or the nearest noise sum above it.
-``margin_edges``  ``N_c == L_c`` exactly, or the nearest noise sum above it.
+``budget_edges``  ``N_c == Rf_c`` exactly, or the nearest noise sum above it, with the window
+                  equal to the frame.
+``margin_edges``  ``N_c == Lf_c`` exactly, or the nearest noise sum above it, with the window
+                  equal to the frame.
 ``restart``       A second ``meas_done`` during the evaluation of random sums. Only the second
                   evaluation may end in ``ctl_done``.
 ``one_carrier``   One enabled carrier among eight or three.
