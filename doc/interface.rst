@@ -264,7 +264,9 @@ carrier, shifted to the carrier frequency. The weight of a carrier sets how
 much of the removed peak energy lands in its band. The fair-share controller
 measures, frame by frame, the noise that CFR puts into each carrier and
 steers the weights so that every carrier's estimated EVM is the same fraction
-of its budget. It raises the threshold when a carrier would exceed its budget.
+of its budget. The budget is a limit. The controller raises the threshold
+once a carrier's estimate comes within a guard of its budget, and lowers it
+again only when every carrier lies well below its budget.
 
 5.1 Weights
 -----------
@@ -310,11 +312,14 @@ integer and halves away from zero. The prototype of class ``k`` is
 with ``sinc(x) = sin(pi*x)/(pi*x)``, ``sinc(0) = 1``, ``n_k`` = 0, 4, 12 and
 28 for the symbol rates ``R_k`` = 4.8, 9.6, 19.2 and 38.4 Msym/s, and
 ``kaiser(t)`` the sample ``127 + t`` of a 255-point Kaiser window with
-``beta = 5`` (as NumPy's ``kaiser(255, 5.0)``). The cutoff
+``beta_k`` = 3.5, 5, 5 and 5 (as NumPy's ``kaiser(255, beta_k)``). The cutoff
 ``n_k/800`` of the sample rate lies 2.4 MHz below half the symbol rate, so
 the transition band of a 255-tap pulse ends inside the occupied band
 (``R_k*(1+0.1)/2``) and the cancellation noise stays inside the carrier. The
-bank is valid when at least one carrier is enabled.
+class-0 prototype is the window alone. A 255-tap pulse cannot fall by more
+than about 23 dB at the 2.64 MHz band edge of a 4.8 Msym/s carrier, and
+``beta_0`` = 3.5 comes closest. The bank is valid when at least one carrier
+is enabled.
 
 5.3 Commit
 ----------
@@ -385,7 +390,7 @@ matched-filter EVM for those spectra. The constants are listed below.
 =====  =============  ===========
 Class  ``Kc[k]``      binary32
 =====  =============  ===========
-0      0.66672        0x3F2AAE6E
+0      0.62036        0x3F1ECFC8
 1      0.56914        0x3F11B2FD
 2      0.71126        0x3F36154C
 3      0.84491        0x3F584BDA
@@ -402,9 +407,21 @@ carrier order), for each enabled carrier ``c`` of class ``k``:
 * noise ``N_c = fl(A_r[c]) * 2^(7-k) * Kc[k]``,
 * allowance ``Q_c = S_c * b_c * b_c`` with ``b_c = fl(B_c) * 2^-16`` and
   ``B_c`` the budget in force,
+* window signal ``Sw_c = fl(W_x[c]) * 2^(7-k)``, window noise
+  ``Nw_c = fl(W_r[c]) * 2^(7-k) * Kc[k]`` and window allowance
+  ``Qw_c = Sw_c * b_c * b_c``,
+* raise levels ``R_c = Qw_c * r`` and ``Rf_c = Q_c * r``, lower levels
+  ``L_c = Qw_c * l`` and ``Lf_c = Q_c * l``, with ``r = fl(RAISE) * 2^-16``
+  and ``l = fl(LOWER) * 2^-16`` from ``FSC_GUARD``,
 
 where ``fl`` converts an integer to binary32. The scale by ``2^(7-k)`` makes
 the sums of every class count per slot.
+
+The window sums are ``W_x[c] = floor((A_x[c] + H1_x[c] + H2_x[c] + H3_x[c]) / 4)``
+and the same for ``W_r``, where ``H1`` to ``H3`` hold the sums of the frames
+of the last three updates, ``H1`` the latest. Every update pushes the sums of
+its own frame into ``H1`` and drops ``H3``, with zero for a carrier that was
+not live in that frame. Reset clears ``H1`` to ``H3``, and a commit keeps them.
 
 The controller runs while ``FSC_CFG.FSC_EN`` is set. While it is clear no frame
 is used, so the weights and ``O`` keep their values, and an update decided
@@ -414,25 +431,40 @@ with ``FRAME_LOG2`` in force when the frame started. A silent carrier sets
 live. When no carrier is live, nothing else happens. Otherwise, with
 ``SQ = sum Q_c`` and ``SN = sum N_c`` over the live carriers:
 
-* a live carrier is over budget when ``N_c > Q_c`` and has margin when
-  ``2 * N_c <= Q_c``,
+* a live carrier is over its raise level when ``Nw_c > R_c`` and
+  ``N_c > Rf_c``, and has margin when ``Nw_c <= L_c`` and ``N_c <= Lf_c``,
 * a live carrier is over its share when ``N_c * SQ > SN * Q_c``.
+
+``RAISE`` and ``LOWER`` are fractions of the allowance, that is of the
+squared budget. The reset values 0xCB59 and 0x8FF6 put the raise level
+1 dB and the lower level 2.5 dB below the budget, in EVM. The noise of one
+frame scatters by several dB from frame to frame, because the CFR removes
+few peaks in a frame and all carriers see the same peaks, so a single frame
+is a poor estimate of the EVM that a matched filter measures. The window
+averages the powers of four frames, which brings the two levels close to
+the budget. It lags the threshold by up to three updates, so the frame
+itself must also be over the raise level (or at the lower level) to stop a
+raise or a lowering running on after the noise has moved. ``LOWER`` must be
+below ``RAISE``, because a raise takes precedence over a lowering.
 
 The threshold in force is ``T = min(0xFFFF, THRESH + O)``, with ``O`` an
 offset that reset clears and a commit keeps. The raise test uses the
 ``THRESH`` of the context in force from ``F'`` (the previous value when
 ``F'`` is held), and ``FSC_CFG`` and ``FSC_THR`` as sampled at the decision
-edge, so a write that completes at that edge is seen by the next decision. When a live carrier is over budget and
+edge, so a write that completes at that edge is seen by the next decision.
+``FSC_GUARD`` is read while the frame is evaluated, at an edge after ``F'``
+and before the decision edge, so a write in that span applies from this
+decision or the next one. When a live carrier is over its raise level and
 ``THRESH + O + THR_STEP <= THR_MAX``, the update raises the threshold,
-``O = O + THR_STEP``, sets ``STATUS.THR_RAISED`` and keeps the weights.
-Otherwise it steps the weights, and when ``O > 0`` and every live carrier has
-margin it also lowers the threshold, ``O = max(0, O - THR_STEP)``. A weight
-step forms ``v_c = w_c * (256 - WEIGHT_STEP)`` for a live carrier over its
+``O = O + THR_STEP``, and sets ``STATUS.THR_RAISED``. Otherwise, when
+``O > 0`` and every live carrier has margin, it lowers the threshold,
+``O = max(0, O - THR_STEP)``. In every other case ``O`` is kept. Every
+update also steps the weights, so a raise does not hold up the sharing. A
+weight step forms ``v_c = w_c * (256 - WEIGHT_STEP)`` for a live carrier over its
 share, ``v_c = w_c * (256 + WEIGHT_STEP)`` for another live carrier and
 ``v_c = 256 * w_c`` for a silent carrier, each raised to at least 512, and
-``v_c = 0`` for a disabled carrier, and normalizes them (section 5.1). Either
-way the update ends in a synthesis with the registers in force (section
-5.2). The floor of 512 keeps every enabled weight at 1 LSB or more after
+``v_c = 0`` for a disabled carrier, and normalizes them (section 5.1). The
+update ends in a synthesis with the registers in force (section 5.2). The floor of 512 keeps every enabled weight at 1 LSB or more after
 normalization, because a weight at zero could no longer be moved by a
 multiplicative step.
 
@@ -828,6 +860,8 @@ Addr     Name          Access  Reset         Fields
 0x02C    FSC_CFG       RW      0x01000108    [7:0] WEIGHT_STEP (Q0.8), [8] FSC_EN,
                                              [31:16] SIGNAL_FLOOR
 0x030    FSC_THR       RW      0x7FFF0100    [15:0] THR_STEP, [31:16] THR_MAX
+0x034    FSC_GUARD     RW      0x8FF6CB59    [15:0] RAISE (Q0.16), [31:16] LOWER
+                                             (Q0.16), fractions of the allowance
 0x040    ADP_CFG       RW      0x0CCD8000    [15:0] MU (Q1.15), [31:16] MARGIN (Q0.16)
 0x044    ADP_LAMBDA    RW      0x00008000    [23:0] LAMBDA (Q0.24), floor 0x008000
 0x048    ADP_SCHED     RW      0x00040201    [7:0] CAPTURE_INTERVAL (frames),
@@ -1087,11 +1121,17 @@ cycles after the last slot of that frame has left pass 2. It then holds
 lowest bits), ``meas_enable`` and ``meas_class`` (the carriers in force for
 the frame) and ``meas_log2`` until the next ``meas_done``. ``meas_log2`` is
 ``FRAME_LOG2`` in the cycle that ends with edge ``F-1``, or its reset value
-for the frame of slot 0. ``vl_fsc_ctl`` evaluates section 5.5 from them in
+for the frame of slot 0. ``vl_fsc_window`` holds ``H1`` to ``H3`` and gives
+the window sums ``win_acc_x`` and ``win_acc_r`` two cycles after
+``meas_done``. It takes the sums of a frame, zeroed for a carrier that is
+not live, at ``ctl_done`` into a slot by frame parity, and pushes the slot
+of the frame that an update is decided on. ``vl_fsc_ctl`` evaluates section 5.5 from them in
 binary32 with one multiplier and one adder, and raises ``ctl_done`` within
 1,024 cycles of ``meas_done`` (a ``meas_done`` that arrives first restarts
 the evaluation from the new sums) with the per-carrier flags ``ctl_live``,
 ``ctl_silent``, ``ctl_over_share``, the summary flags ``ctl_over_budget``
-and ``ctl_margin``, and the ``SHARE`` values ``ctl_share``. ``vl_fsc`` decides
+(a live carrier over its raise level) and ``ctl_margin`` (every live carrier
+at or below its lower level), and the ``SHARE`` values ``ctl_share``. It reads
+``FSC_GUARD`` while it evaluates. ``vl_fsc`` decides
 whether the frame is used, steps and normalizes the weights, updates ``O``,
 and starts the synthesis.

@@ -9,7 +9,7 @@ from adaptation import (
     ScheduledActuator, collect_sets, explained, schedule, setting_pieces, short_runs,
 )
 from cfr import Contexts, run_pass
-from fairshare import DECIDE, decide, measure_frame
+from fairshare import DECIDE, WINDOW_LOG2, decide, measure_frame
 from registers import (
     ADDR_FSC_CFG, ADDR_FSC_THR, CNT_LIM_CLIP, CNT_UNDERFLOW, CNT_UNSERVED1, CNT_UNSERVED2,
     CTRL_ENABLE, FSC_EN, LATENCY_CLIP, LATENCY_UNDERFLOW, LATENCY_UNSERVED, SWITCH_EARLY,
@@ -117,6 +117,9 @@ class Evaluation:
         self.uncovered.extend((edge, "FSC_CFG or FSC_THR written at the decision edge %d, "
                                "so either value may be used" % edge)
                               for edge in self.decision_writes[:1])
+        self.uncovered.extend((edge, "FSC_GUARD written while the frame decided at edge %d "
+                               "was evaluated, so either value may be used" % edge)
+                              for edge in self.guard_writes[:1])
         if not control.hold_known and control.adapt_start is not None:
             late = [update for update in control.updates
                     if update.apply_edge >= control.adapt_start and update.discard_edge is None]
@@ -170,6 +173,8 @@ class Evaluation:
         fresh = False
         self.used_frames = []
         self.decision_writes = []
+        self.guard_writes = []
+        self.window = [[(0, 0)] * self.params.carriers for _ in range((1 << WINDOW_LOG2) - 1)]
 
         starts = [0] + control.frames.starts(1, slots)
         for frame, next_frame in zip(starts, starts[1:]):
@@ -188,6 +193,9 @@ class Evaluation:
             self.used_frames.append((frame, decision))
             control.note_used_frame(next_frame, decision)
             if decision.update:
+                pushed = [decision.sums[carrier] if decision.live[carrier] else (0, 0)
+                          for carrier in range(self.params.carriers)]
+                self.window = [pushed] + self.window[:-1]
                 control.add_update(frame, next_frame, decision)
                 fresh = False
         while waiting:
@@ -231,15 +239,25 @@ class Evaluation:
         sums = measure_frame(x_i, x_q, removed_i, removed_q, carriers)
         fsc_cfg = self.setting_at(control.fsc_cfg, decision_edge)
         fsc_thr = self.setting_at(control.fsc_thr, decision_edge)
+        # The evaluation reads FSC_GUARD at an edge after F' that the
+        # specification leaves open, so a write in that span is not judged.
+        fsc_guard = control.fsc_guard.at(decision_edge - 1)
+        if control.fsc_guard.at(next_frame) != fsc_guard:
+            self.guard_writes.append(decision_edge)
         context = control.frame_contexts_at(next_frame)
         settings = {
             "floor": fsc_cfg >> 16,
             "weight_step": fsc_cfg & 0xFF,
             "thr_step": fsc_thr & 0xFFFF,
             "thr_max": fsc_thr >> 16,
+            "raise": fsc_guard & 0xFFFF,
+            "lower": fsc_guard >> 16,
             "log2": control.frames.timeline.at(frame - 2),
             "thresh": context[8],
             "offset": state.offset,
+            "history": [tuple(sum(frame_sums[carrier][part] for frame_sums in self.window)
+                              for part in range(2))
+                        for carrier in range(self.params.carriers)],
         }
         decision = decide(carriers, state.weights, sums, settings)
         decision.sums = sums

@@ -371,7 +371,6 @@
   task fsc_applied(int frame, int weight[MAX_CARRIERS], bit [31:0] eff);
     int  sum = 0;
     int  live = 0;
-    bit  kept = 1'b1;
     real ratio;
     real widest = real'(256 + fsc_weight_step) / real'(256 - fsc_weight_step);
     fsc_applies++;
@@ -384,11 +383,10 @@
                          fsc_last_apply, frame));
     fsc_last_apply = frame;
 
-    // a raise keeps the weights, a step moves each by one factor at most
+    // every update moves each weight by one step factor at most
     for (int c = 0; c < num_carriers; c++) begin
       sum += weight[c];
       if (weight[c] != 0) live++;
-      if (weight[c] != fsc_weight[c]) kept = 1'b0;
       if ((weight[c] == 0) != (fsc_weight[c] == 0))
         tb_error($sformatf("frame start %0d: carrier %0d weight %0d -> %0d by an update", frame, c,
                            fsc_weight[c], weight[c]));
@@ -404,7 +402,6 @@
     if (int'(eff[15:0]) > int'(fsc_eff[15:0])) begin
       fsc_raises++;
       cover_hit("threshold raised");
-      if (!kept) tb_error($sformatf("frame start %0d: threshold raised and weights moved", frame));
       if (int'(eff[15:0]) - int'(fsc_eff[15:0]) != fsc_thr_step)
         tb_error($sformatf("frame start %0d: threshold %0d -> %0d, THR_STEP %0d", frame,
                            fsc_eff[15:0], eff[15:0], fsc_thr_step));
@@ -914,6 +911,13 @@
   localparam real PAPR_RMS       = 0.15;
   localparam int  PAPR_THRESH    = 10300;
 
+  // Mixed layout (+MIXED): three widths, class 0 among them, QPSK and
+  // 16-QAM, budgets from 3 % to 8 %
+  localparam real PAPR_MHZ[8]    = '{-52.0, -38.0, -22.0, -2.0, 12.0, 29.0, 46.0, 60.0};
+  localparam int  PAPR_CLASS[8]  = '{1, 1, 2, 1, 0, 2, 1, 1};
+  localparam bit  PAPR_QAM16[8]  = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0};
+  localparam int  PAPR_BUDGET[8] = '{3277, 5243, 2621, 3932, 1966, 4588, 2294, 3932};
+
   task test_fsc_papr();
     int frame_start;
     int measure_slots = PAPR_MEASURE;
@@ -921,7 +925,13 @@
     int slots;
     bit live[];
     void'($value$plusargs("MEASURE_SLOTS=%d", measure_slots));
-    fsc_add_standard(MAX_CARRIERS, PAPR_RMS);
+    if ($test$plusargs("MIXED")) begin
+      fsc_stream = new(stimulus_rng, PAPR_RMS);
+      for (int c = 0; c < MAX_CARRIERS; c++)
+        fsc_add(PAPR_MHZ[c], PAPR_CLASS[c], PAPR_QAM16[c], PAPR_BUDGET[c]);
+    end else begin
+      fsc_add_standard(MAX_CARRIERS, PAPR_RMS);
+    end
     slots = PAPR_CONVERGE + measure_slots + 8 * (1 << FSC_FRAME_LOG2);
     fsc_start(slots);
     if (fsc_carriers() < 8) begin
