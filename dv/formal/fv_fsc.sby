@@ -34,6 +34,7 @@ rtl/common/vl_sincos_rom.v
 rtl/units/vl_fsc_synth.v
 rtl/units/vl_fsc_weight.v
 rtl/units/vl_fsc_meas.v
+rtl/units/vl_fsc_window.v
 rtl/units/vl_fsc_ctl.v
 rtl/units/vl_fsc.v
 dv/formal/fv_fsc.sv
@@ -52,6 +53,7 @@ vl_sincos_rom.v
 vl_fsc_synth.v
 vl_fsc_weight.v
 vl_fsc_meas.v
+vl_fsc_window.v
 vl_fsc_ctl.v
 vl_fsc.v
 fv_fsc.sv
