@@ -540,6 +540,26 @@ Test                Stimulus and checks
                     ``STEP_ONLY`` step. ``SOLVE_FAIL`` must stay zero and clear, because
                     every pivot of the regularized system is at least ``lambda``, and the
                     step is a check point.
+``adapt_bypass``    ``DPD_BYPASS`` set 2048 slots into a Gram capture and, later, into an
+                    evaluation capture with a trial active. Each capture must be finished,
+                    counted once in ``REJ_BYPASS`` with no other reject counter moving,
+                    reported as reason 4 in ``ADP_STAT`` and set ``CAP_REJECT``, and the
+                    engine must then stay idle. The Gram case leaves ``ITER`` unchanged. The
+                    trial case must count one ``RESTORE`` and leave ``ROLLBACK``, ``ACCEPT``
+                    and ``h`` unchanged, because a mode change ended the trial. In between,
+                    bypass is cleared 15, 7, 3 and 1 edges before a frame start. A capture
+                    that then holds a bypassed slot must be rejected for reason 4 and
+                    retried one frame later without an ``ITER`` advance, and one that does
+                    not must go on to the alignment.
+``adapt_capread``   One ``STEP_ONLY`` step. From the solve on, ``CAP_DATA`` is read back to
+                    back, each read starting in the cycle after the last one ends, until
+                    one is accepted. Every refused read must leave the index at 0, and the
+                    accepted ones must follow without a refusal and read the engine idle.
+                    The ``u``, aligned and raw memories are then read back to back, two
+                    reads past each end and two with memory select 3, which must read zero.
+                    Every ``CAP_DATA`` transfer must have 1 to 4 wait states. The back-to-back
+                    words must equal the memories read again with random idle cycles at the
+                    step check point, which are checked against the stimulus and the plant.
 ``irq_sources``     Every ``STATUS`` bit that traffic can set, in turn: ``UNDERFLOW``,
                     ``LIM_CLIP``, ``COMMIT_DONE``, ``UNSERVED`` (peak clusters),
                     ``THR_RAISED`` (budgets of 1 %), ``SILENT`` (a carrier at 50 MHz),
@@ -837,6 +857,10 @@ raise, weight, commit
 delay at its upper limit and at its lower   ``adapt_delay``
 limit
 step on a rank-deficient Gram matrix        ``adapt_solve``
+bypass inside a Gram capture and inside     ``adapt_bypass``
+an evaluation capture
+CAP_DATA read back-to-back as the engine    ``adapt_capread``
+turns idle, with memory wait states
 stream transfer, underflow, gap run          ``vl_axis_chk`` cover properties
 APB read, write, errors, strobes, no idle    ``vl_apb_chk`` cover properties
 ==========================================  ===================================================

@@ -504,3 +504,303 @@
     cover_hit("step on a rank-deficient Gram matrix");
     adapt_disable();
   endtask
+
+  // ==========================================================================
+  // adapt_bypass: bypassed slots inside a capture
+  // ==========================================================================
+  localparam int  BYPASS_AT            = 2048;    // slots into the capture at the bypass write
+  localparam int  BYPASS_CLEAR_LEAD[4] = '{16, 8, 4, 2};   // edges before the frame start
+
+  task read_rejects(output int count[REASON_GAIN+1]);
+    for (int reason = REASON_CLIP; reason <= REASON_GAIN; reason++)
+      read_count(CNT_REJ_CLIP + reason - REASON_CLIP, count[reason]);
+  endtask
+
+  // Only REJ_BYPASS may move between the two reads
+  function void other_rejects(int earlier[REASON_GAIN+1], int later[REASON_GAIN+1], string what);
+    for (int reason = REASON_CLIP; reason <= REASON_GAIN; reason++)
+      if (reason != REASON_BYPASS && later[reason] != earlier[reason])
+        tb_error($sformatf("%s: reject counter of reason %0d moved from %0d to %0d", what, reason,
+                           earlier[reason], later[reason]));
+  endfunction
+
+  // Entering bypass in the middle of a running capture of the given state. The
+  // capture is finished, rejected and counted, and its result discarded.
+  task bypass_inside(int capture_state, string what, output int rejected);
+    int        frame_length = 1 << frame_log2;
+    int        target;
+    int        earlier[REASON_GAIN+1];
+    int        later[REASON_GAIN+1];
+    bit [31:0] stat;
+    wait_engine(capture_state, 2 * ITERATION_TIMEOUT, {what, " capture"});
+    if (error_count != 0) return;
+    read_rejects(earlier);
+    reg_write(REG_STATUS, 32'h1 << ST_CAP_REJECT);
+    target = (edge_now() / frame_length) * frame_length + BYPASS_AT;
+    if (edge_now() >= target) target += frame_length;
+    run_until(target);
+    poll_state();
+    if (engine != capture_state) begin
+      end_test($sformatf("%s: engine in state %0d at slot %0d of the capture", what, engine,
+                         BYPASS_AT));
+      return;
+    end
+    mode_change_edge = edge_now();
+    set_bypass(1'b1);
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, {what, " idle after bypass"});
+    poll_for(STATE_POLL * 64);
+    read_rejects(later);
+    rejected = later[REASON_BYPASS] - earlier[REASON_BYPASS];
+    if (rejected != 1)
+      tb_error($sformatf("%s: REJ_BYPASS moved from %0d to %0d, expected one rejection", what,
+                         earlier[REASON_BYPASS], later[REASON_BYPASS]));
+    other_rejects(earlier, later, what);
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_REASON+:4] != REASON_BYPASS)
+      tb_error($sformatf("%s: ADP_STAT reason %0d, expected %0d", what, stat[STAT_REASON+:4],
+                         REASON_BYPASS));
+    expect_status(ST_CAP_REJECT, 1'b1, {what, " CAP_REJECT"});
+    if (state_word[STATE_TRIAL]) tb_error($sformatf("%s: trial active in bypass", what));
+  endtask
+
+  // Bypass cleared a few edges before a frame start. The switch slot may lie
+  // up to 20 slots after the write, and the sequencer may take that frame
+  // start or a later one, so the capture may or may not hold a bypassed slot.
+  // When it does, it must be rejected for BYPASS and retried one frame later.
+  task bypass_clear_before_start(output bit rejected);
+    int        frame_length = 1 << frame_log2;
+    int        start;
+    int        earlier[REASON_GAIN+1];
+    int        later[REASON_GAIN+1];
+    int        iter_before;
+    int        iter_after;
+    int        lead;
+    int        taken;
+    bit [31:0] stat;
+    rejected = 1'b0;
+    foreach (BYPASS_CLEAR_LEAD[attempt]) begin
+      if (rejected || error_count != 0) break;
+      read_rejects(earlier);
+      read_count(CNT_ITER, iter_before);
+      reg_write(REG_STATUS, 32'h1 << ST_CAP_REJECT);
+      start = (edge_now() / frame_length + 2) * frame_length;
+
+      // the CTRL write completes at edge start - lead
+      run_until(start - BYPASS_CLEAR_LEAD[attempt] - 2);
+      master.skip_idle = 1'b1;
+      set_bypass(1'b0);
+      lead = start - master.done_edge;
+      wait_engine(ENGINE_CAPTURE, 2 * frame_length, "capture after the bypass clear");
+      if (error_count != 0) return;
+      taken = engine_entry_edge / frame_length * frame_length;
+      wait_engine_left(ENGINE_CAPTURE, 2 * frame_length, "capture after the bypass clear");
+      poll_for(STATE_POLL * 64);
+      read_rejects(later);
+      other_rejects(earlier, later, "capture after the bypass clear");
+      if (later[REASON_BYPASS] == earlier[REASON_BYPASS]) begin
+        figure($sformatf("bypass_lead%0d", lead),
+               $sformatf("capture at frame start %0d accepted, next frame start %0d", taken,
+                         start));
+        if (engine == ENGINE_IDLE || engine == ENGINE_WAIT)
+          tb_error($sformatf("engine in state %0d after an accepted Gram capture", engine));
+      end else begin
+        rejected = 1'b1;
+        figure($sformatf("bypass_lead%0d", lead),
+               $sformatf("capture at frame start %0d rejected for BYPASS", taken));
+        if (later[REASON_BYPASS] != earlier[REASON_BYPASS] + 1)
+          tb_error($sformatf("REJ_BYPASS moved by %0d for one capture",
+                             later[REASON_BYPASS] - earlier[REASON_BYPASS]));
+        reg_read(REG_ADP_STAT, stat);
+        if (stat[STAT_REASON+:4] != REASON_BYPASS)
+          tb_error($sformatf("ADP_STAT reason %0d after a BYPASS rejection",
+                             stat[STAT_REASON+:4]));
+        expect_status(ST_CAP_REJECT, 1'b1, "CAP_REJECT after the bypass clear");
+
+        // retried at the next permitted frame start, without a solve
+        wait_engine(ENGINE_CAPTURE, 2 * frame_length, "retry after a BYPASS rejection");
+        if (error_count != 0) return;
+        if (engine_entry_edge / frame_length * frame_length != taken + frame_length)
+          tb_error($sformatf("retry entered capture at edge %0d, expected frame start %0d",
+                             engine_entry_edge, taken + frame_length));
+        read_count(CNT_ITER, iter_after);
+        if (iter_after != iter_before) tb_error("ITER moved over a rejected Gram capture");
+      end
+
+      // back into bypass for the next lead
+      if (!rejected) begin
+        mode_change_edge = edge_now();
+        set_bypass(1'b1);
+        wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "idle between bypass clears");
+      end
+    end
+  endtask
+
+  task test_adapt_bypass();
+    int rejected;
+    bit retried;
+    int restores;
+    int rollbacks;
+    int accepts;
+    int iter;
+    int halvings;
+    bit [31:0] stat;
+    adapt_setup(ADAPT_SLOTS, 5000000);
+    run_until(1000);
+
+    // Gram capture, no trial
+    adapt_enable(1'b1);
+    read_count(CNT_ITER, iter);
+    bypass_inside(ENGINE_CAPTURE, "Gram", rejected);
+    if (error_count != 0) return;
+    expect_count(CNT_ITER, iter, "ITER after a Gram capture ended by bypass");
+    cover_hit("bypass inside a Gram capture");
+
+    // clear just ahead of a frame start
+    bypass_clear_before_start(retried);
+    if (error_count != 0) return;
+    if (!retried) begin
+      tb_note("no lead put a bypassed slot into the capture, as the switch slot allows");
+      set_bypass(1'b0);
+    end
+
+    // evaluation capture with a trial active
+    wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_bypass trial");
+    if (error_count != 0) return;
+    read_count(CNT_RESTORE, restores);
+    read_count(CNT_ROLLBACK, rollbacks);
+    read_count(CNT_ACCEPT, accepts);
+    reg_read(REG_ADP_STAT, stat);
+    halvings = int'(stat[STAT_HALVINGS+:4]);
+    bypass_inside(ENGINE_EVALUATE, "evaluation", rejected);
+    if (error_count != 0) return;
+    expect_count(CNT_RESTORE, restores + 1, "RESTORE after bypass in a trial");
+    expect_count(CNT_ROLLBACK, rollbacks, "ROLLBACK after bypass in a trial");
+    expect_count(CNT_ACCEPT, accepts, "ACCEPT after bypass in a trial");
+    reg_read(REG_ADP_STAT, stat);
+    if (int'(stat[STAT_HALVINGS+:4]) != halvings)
+      tb_error($sformatf("h moved from %0d to %0d by a mode change", halvings,
+                         stat[STAT_HALVINGS+:4]));
+    cover_hit("bypass inside an evaluation capture");
+  endtask
+
+  // ==========================================================================
+  // adapt_capread: back-to-back capture window reads
+  // ==========================================================================
+  localparam int  CAPREAD_WAIT_MAX     = 4;       // wait states allowed on CAP_DATA
+  localparam int  CAPREAD_REFUSED_MAX  = 400000;  // refused reads before the engine is idle
+  localparam int  CAPREAD_BEYOND       = 2;       // reads past the end of a memory
+
+  int capread_waits[CAPREAD_WAIT_MAX+2];
+
+  // One CAP_DATA read started in the cycle after the previous transfer ends
+  task capread_one(output bit [31:0] word, output bit err);
+    master.skip_idle = 1'b1;
+    master.read(REG_CAP_DATA, word, err);
+    if (master.wait_states < 1 || master.wait_states > CAPREAD_WAIT_MAX)
+      tb_error($sformatf("edge %0d: CAP_DATA read took %0d wait states, allowed 1 to %0d",
+                         master.done_edge, master.wait_states, CAPREAD_WAIT_MAX));
+    capread_waits[(master.wait_states > CAPREAD_WAIT_MAX) ? CAPREAD_WAIT_MAX + 1 :
+                  master.wait_states]++;
+  endtask
+
+  task capread_burst(int memory, int first, int count, ref bit [31:0] words[]);
+    bit        err;
+    bit [31:0] word;
+    words = new[count];
+    reg_write(REG_CAP_ADDR, {14'h0, 2'(memory), 16'(first)});
+    foreach (words[index]) begin
+      capread_one(word, err);
+      if (err) tb_error($sformatf("edge %0d: CAP_DATA read refused with the engine idle",
+                                  master.done_edge));
+      words[index] = word;
+    end
+  endtask
+
+  function void capread_compare(string what, bit [31:0] burst[], bit [31:0] checked[],
+                                int first);
+    int wrong = 0;
+    foreach (burst[index]) begin
+      bit [31:0] expected = (first + index < checked.size()) ? checked[first + index] : 32'h0;
+      if (burst[index] !== expected) begin
+        if (wrong < 8)
+          tb_error($sformatf("%s back-to-back read of index %0d gave %08x, the checked memory %08x",
+                             what, first + index, burst[index], expected));
+        wrong++;
+      end
+    end
+    if (wrong > 8) tb_error($sformatf("%s: %0d back-to-back reads differ", what, wrong));
+  endfunction
+
+  task test_adapt_capread();
+    int        size = cap_depth + CAP_HISTORY;
+    int        raw_size = cap_depth + CAP_RAW_EXTRA;
+    int        refused = 0;
+    int        first_edge;
+    int        busy_state;
+    bit        err = 1'b1;
+    bit [31:0] word;
+    bit [31:0] burst_u[];
+    bit [31:0] burst_y[];
+    bit [31:0] burst_raw[];
+    bit [31:0] beyond[];
+    bit [31:0] unmapped[];
+    adapt_setup(ADAPT_SLOTS, 1500000);
+    run_until(1000);
+
+    // reads from the solve on, until the first one accepted
+    adapt_enable(1'b0, 1'b1);
+    wait_engine(ENGINE_SOLVE, ITERATION_TIMEOUT, "adapt_capread solve");
+    if (error_count != 0) return;
+    busy_state = engine;
+    reg_write(REG_CAP_ADDR, {14'h0, 2'(CAP_MEM_U), 16'h0});
+    burst_u = new[size + CAPREAD_BEYOND];
+    while (err && refused < CAPREAD_REFUSED_MAX && error_count == 0) begin
+      capread_one(word, err);
+      if (err) refused++;
+    end
+    if (err) begin
+      end_test($sformatf("%0d CAP_DATA reads refused after the solve started", refused));
+      return;
+    end
+    first_edge = master.done_edge;
+    burst_u[0] = word;
+
+    // the index stays at 0 over refused reads and then moves once per read
+    for (int index = 1; index < size + CAPREAD_BEYOND; index++) begin
+      capread_one(word, err);
+      if (err) tb_error($sformatf("edge %0d: CAP_DATA read %0d refused after an accepted one",
+                                  master.done_edge, index));
+      burst_u[index] = word;
+    end
+    poll_state();
+    if (engine != ENGINE_IDLE)
+      tb_error($sformatf("engine in state %0d after CAP_DATA reads were accepted", engine));
+    if (refused == 0)
+      tb_error($sformatf("CAP_DATA read accepted with the engine in state %0d", busy_state));
+    figure("capread_first", $sformatf("first accepted read completed at edge %0d after %0d refused",
+                                      first_edge, refused));
+    cover_hit("CAP_DATA read back-to-back as the engine turns idle");
+
+    // the other memories, past their ends, and select 3
+    capread_burst(CAP_MEM_ALIGNED, 0, size + CAPREAD_BEYOND, burst_y);
+    capread_burst(CAP_MEM_RAW, 0, raw_size + CAPREAD_BEYOND, burst_raw);
+    capread_burst(CAP_MEM_U, size - CAPREAD_BEYOND, 2 * CAPREAD_BEYOND, beyond);
+    capread_burst(3, 0, CAPREAD_BEYOND, unmapped);
+
+    // memories checked against the stimulus and the plant
+    step_checkpoint("step");
+    capread_compare("u", burst_u, capture_u, 0);
+    capread_compare("aligned", burst_y, capture_y, 0);
+    capread_compare("raw", burst_raw, capture_raw, 0);
+    capread_compare("u end", beyond, capture_u, size - CAPREAD_BEYOND);
+    foreach (unmapped[index])
+      if (unmapped[index] != 32'h0)
+        tb_error($sformatf("memory select 3 read %08x", unmapped[index]));
+
+    figure("capread_waits", $sformatf("CAP_DATA reads with 1, 2, 3, 4 wait states: %0d %0d %0d %0d",
+                                      capread_waits[1], capread_waits[2], capread_waits[3],
+                                      capread_waits[4]));
+    if (capread_waits[2] + capread_waits[3] + capread_waits[4] != 0)
+      cover_hit("CAP_DATA read with memory wait states");
+    else tb_note("every CAP_DATA read completed after one wait state");
+  endtask

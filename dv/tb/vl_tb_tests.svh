@@ -1523,6 +1523,8 @@ class vl_tests extends vl_env;
       "adapt_release": test_adapt_release();
       "adapt_delay": test_adapt_delay();
       "adapt_solve": test_adapt_solve();
+      "adapt_bypass": test_adapt_bypass();
+      "adapt_capread": test_adapt_capread();
       default:       end_test({"unknown test ", test_name});
     endcase
   endtask
