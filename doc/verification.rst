@@ -560,6 +560,19 @@ Test                Stimulus and checks
                     Every ``CAP_DATA`` transfer must have 1 to 4 wait states. The back-to-back
                     words must equal the memories read again with random idle cycles at the
                     step check point, which are checked against the stimulus and the plant.
+``adapt_passes``    ``PLANT_DELAY`` 159 (delay -28.6) and a stimulus of one period per frame: a
+                    flat prefix of 0.02 of full scale over the first 1400 slots, so that
+                    the coarse correlation peak falls at any lag, then a 2 MHz real tone at
+                    0.25 of full scale, which the fit follows far from the delay. One
+                    ``STEP_ONLY`` step per try, with a new tone phase, up to 12 tries, until
+                    a capture needs four passes and clamps a step at -4096. The testbench
+                    works the alignment of section 7.2 of the specification from the ``u``
+                    and raw memories in real arithmetic, which gives the passes and steps.
+                    ``ADP_DELAY`` must lie within 132/256 of it, because the fractional
+                    delay of a flat peak depends on the precision of the magnitudes. A
+                    capture that settles in fewer passes must read the plant's delay
+                    within 0.15 sample, and one that takes four must end nearer the plant's
+                    delay than its first pass. The step is a check point.
 ``irq_sources``     Every ``STATUS`` bit that traffic can set, in turn: ``UNDERFLOW``,
                     ``LIM_CLIP``, ``COMMIT_DONE``, ``UNSERVED`` (peak clusters),
                     ``THR_RAISED`` (budgets of 1 %), ``SILENT`` (a carrier at 50 MHz),
@@ -861,6 +874,8 @@ bypass inside a Gram capture and inside     ``adapt_bypass``
 an evaluation capture
 CAP_DATA read back-to-back as the engine    ``adapt_capread``
 turns idle, with memory wait states
+capture with four interpolation passes,     ``adapt_passes``
+delay step clamped downward
 stream transfer, underflow, gap run          ``vl_axis_chk`` cover properties
 APB read, write, errors, strobes, no idle    ``vl_apb_chk`` cover properties
 ==========================================  ===================================================

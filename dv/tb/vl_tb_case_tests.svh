@@ -804,3 +804,326 @@
       cover_hit("CAP_DATA read with memory wait states");
     else tb_note("every CAP_DATA read completed after one wait state");
   endtask
+
+  // ==========================================================================
+  // adapt_passes: four interpolation passes and the downward step clamp
+  // ==========================================================================
+  localparam int  PASSES_ATTEMPTS      = 12;      // stimuli tried
+  localparam int  PASSES_PLANT_DELAY   = 159;     // d of -28.6 with the raw offset
+  localparam int  PASSES_FLAT_LEVEL    = 655;     // 0.02 of full scale, I only
+  localparam int  PASSES_FLAT_LENGTH   = 1400;    // slots from the frame start
+  localparam int  PASSES_FLAT_MARGIN   = 100;     // slots before it, for the load timing
+  localparam int  PASSES_FLAT_CHECKED  = 1100;    // u samples the coarse search reaches
+  localparam real PASSES_TONE_MHZ      = 2.0;
+  localparam real PASSES_TONE_LEVEL    = 0.25;    // of full scale
+  localparam int  PASSES_REFERENCE_UNITS = 4;     // 1/256 sample, binary32 against real
+  // The specification leaves the precision of the coarse magnitudes open, so
+  // the reference decides l* only when its peak stands clear of every other lag
+  localparam real PASSES_DECISIVE_PEAK = 1.0e-3;
+  localparam int  PASSES_MAX           = 4;
+  localparam int  PASSES_STEP_LIMIT    = 4096;    // |t| clamp, 1/256 sample
+  localparam int  PASSES_STEP_SETTLED  = 4;
+  localparam int  PASSES_COARSE_LAGS   = 64;
+  localparam int  PASSES_COARSE_SPAN   = 1024;
+
+  int  passes_seen;
+  bit  passes_clamped_down;
+  real passes_peak_margin;
+  int  passes_steps[PASSES_MAX];
+  int  passes_words[PASSES_MAX];
+
+  function automatic real word_re(bit [31:0] word);
+    return real'(shortint'(word[15:0]));
+  endfunction
+
+  function automatic real word_im(bit [31:0] word);
+    return real'(shortint'(word[31:16]));
+  endfunction
+
+  // Alignment of section 7.2 from the u and raw memories, in real arithmetic.
+  // It gives the pass count and steps only, because a binary32 evaluation of
+  // an ill-conditioned fit may differ from it by more than one unit.
+  function void passes_reference(output int final_word);
+    int  size = capture_u.size();
+    int  last = size - 1;
+    int  peak = 0;
+    real magnitude[PASSES_COARSE_LAGS];
+    real fraction;
+    int  word;
+    real du_re[];
+    real du_im[];
+    real g_re[];
+    real g_im[];
+    du_re = new[size];
+    du_im = new[size];
+    g_re = new[size];
+    g_im = new[size];
+
+    // coarse lag and fractional delay
+    for (int l = 0; l < PASSES_COARSE_LAGS; l++) begin
+      real sum_re = 0.0;
+      real sum_im = 0.0;
+      for (int n = CAP_HISTORY; n < CAP_HISTORY + PASSES_COARSE_SPAN; n++) begin
+        real ur = word_re(capture_u[n]);
+        real ui = word_im(capture_u[n]);
+        real fr = word_re(capture_raw[n+8+l]);
+        real fi = word_im(capture_raw[n+8+l]);
+        sum_re += ur * fr + ui * fi;
+        sum_im += ur * fi - ui * fr;
+      end
+      magnitude[l] = $sqrt(sum_re * sum_re + sum_im * sum_im);
+      if (magnitude[l] > magnitude[peak]) peak = l;
+    end
+    passes_peak_margin = 1.0;
+    for (int l = 0; l < PASSES_COARSE_LAGS; l++)
+      if (l != peak && magnitude[peak] > 0.0 &&
+          (magnitude[peak] - magnitude[l]) / magnitude[peak] < passes_peak_margin)
+        passes_peak_margin = (magnitude[peak] - magnitude[l]) / magnitude[peak];
+    final_word = 0;
+    passes_seen = 0;
+    passes_clamped_down = 1'b0;
+    if (peak == 0 || peak == PASSES_COARSE_LAGS - 1) return;
+    fraction = (magnitude[peak-1] - magnitude[peak+1]) /
+               (2.0 * (magnitude[peak-1] - 2.0 * magnitude[peak] + magnitude[peak+1]));
+    if (fraction > 0.5) fraction = 0.5;
+    if (fraction < -0.5) fraction = -0.5;
+    word = round_real(real'(peak - 32 + fraction) * real'(DELAY_ONE));
+
+    // regressors
+    foreach (capture_u[n]) begin
+      longint ur = longint'(shortint'(capture_u[n][15:0]));
+      longint ui = longint'(shortint'(capture_u[n][31:16]));
+      longint p = (ur * ur + ui * ui) >>> 14;
+      if (p > 32767) p = 32767;
+      g_re[n] = real'((p * ur) >>> 15);
+      g_im[n] = real'((p * ui) >>> 15);
+      if (n == 0 || n == last) begin
+        du_re[n] = 0.0;
+        du_im[n] = 0.0;
+      end else begin
+        du_re[n] = real'((longint'(shortint'(capture_u[n+1][15:0])) -
+                          longint'(shortint'(capture_u[n-1][15:0]))) >>> 1);
+        du_im[n] = real'((longint'(shortint'(capture_u[n+1][31:16])) -
+                          longint'(shortint'(capture_u[n-1][31:16]))) >>> 1);
+      end
+    end
+
+    for (int pass = 0; pass < PASSES_MAX; pass++) begin
+      real d = real'(word) / real'(DELAY_ONE);
+      int  i0 = int'($floor(d));
+      real mu = d - real'(i0);
+      real h[4];
+      real sp = 0.0, sd = 0.0, sq = 0.0;
+      real a_re = 0.0, a_im = 0.0, b_re = 0.0, b_im = 0.0, c_re = 0.0, c_im = 0.0;
+      real ag_re = 0.0, ag_im = 0.0, v2_re = 0.0, v2_im = 0.0, v3_re = 0.0, v3_im = 0.0;
+      real q, r, s_re, s_im, w1_re, w1_im, w2_re, w2_im, m_re, m_im, n_re, n_im, x_re, x_im;
+      real scale;
+      int  step;
+      h[0] = -mu * (mu - 1.0) * (mu - 2.0) / 6.0;
+      h[1] = (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0;
+      h[2] = -(mu + 1.0) * mu * (mu - 2.0) / 2.0;
+      h[3] = (mu + 1.0) * mu * (mu - 1.0) / 6.0;
+      passes_words[pass] = word;
+      passes_seen = pass + 1;
+      for (int n = CAP_HISTORY; n < size; n++) begin
+        real yr = 0.0;
+        real yi = 0.0;
+        real ur = word_re(capture_u[n]);
+        real ui = word_im(capture_u[n]);
+        for (int k = -1; k <= 2; k++) begin
+          int index = n + CAP_NOMINAL_LAG + i0 + k;
+          if (index >= 0 && index < capture_raw.size()) begin
+            yr += h[k+1] * word_re(capture_raw[index]);
+            yi += h[k+1] * word_im(capture_raw[index]);
+          end
+        end
+        yr = real'(saturate16(round_real(4.0 * yr)));
+        yi = real'(saturate16(round_real(4.0 * yi)));
+        sp += ur * ur + ui * ui;
+        sd += du_re[n] * du_re[n] + du_im[n] * du_im[n];
+        sq += g_re[n] * g_re[n] + g_im[n] * g_im[n];
+        a_re += ur * du_re[n] + ui * du_im[n];
+        a_im += ur * du_im[n] - ui * du_re[n];
+        b_re += ur * g_re[n] + ui * g_im[n];
+        b_im += ur * g_im[n] - ui * g_re[n];
+        c_re += du_re[n] * g_re[n] + du_im[n] * g_im[n];
+        c_im += du_re[n] * g_im[n] - du_im[n] * g_re[n];
+        ag_re += ur * yr + ui * yi;
+        ag_im += ur * yi - ui * yr;
+        v2_re += du_re[n] * yr + du_im[n] * yi;
+        v2_im += du_re[n] * yi - du_im[n] * yr;
+        v3_re += g_re[n] * yr + g_im[n] * yi;
+        v3_im += g_re[n] * yi - g_im[n] * yr;
+      end
+
+      // fit with g eliminated first, n/m being H/G
+      q = 1.0 / (sq + 1.0);
+      r = 1.0 / (sd - (c_re * c_re + c_im * c_im) * q + 1.0);
+      // s = r * (a - q*b*conj(c))
+      s_re = r * (a_re - q * (b_re * c_re + b_im * c_im));
+      s_im = r * (a_im - q * (b_im * c_re - b_re * c_im));
+      w1_re = ag_re - q * (b_re * v3_re - b_im * v3_im);
+      w1_im = ag_im - q * (b_re * v3_im + b_im * v3_re);
+      w2_re = v2_re - q * (c_re * v3_re - c_im * v3_im);
+      w2_im = v2_im - q * (c_re * v3_im + c_im * v3_re);
+      m_re = w1_re - (s_re * w2_re - s_im * w2_im);
+      m_im = w1_im - (s_re * w2_im + s_im * w2_re);
+      scale = r * (sp - (b_re * b_re + b_im * b_im) * q);
+      // n = scale*w2 - conj(s)*w1
+      n_re = scale * w2_re - (s_re * w1_re + s_im * w1_im);
+      n_im = scale * w2_im - (s_re * w1_im - s_im * w1_re);
+      x_re = n_re * m_re + n_im * m_im;
+      if (m_re * m_re + m_im * m_im == 0.0) break;
+      step = round_real(-256.0 * x_re / (m_re * m_re + m_im * m_im));
+      if (step > 32767) step = 32767;
+      if (step < -32768) step = -32768;
+      passes_steps[pass] = step;
+      if (pass == PASSES_MAX - 1 || (step <= PASSES_STEP_SETTLED && step >= -PASSES_STEP_SETTLED))
+        break;
+      if (step < -PASSES_STEP_LIMIT) begin
+        step = -PASSES_STEP_LIMIT;
+        passes_clamped_down = 1'b1;
+      end
+      if (step > PASSES_STEP_LIMIT) step = PASSES_STEP_LIMIT;
+      word += step;
+      if (word > LIMIT_UPPER_WORD) word = LIMIT_UPPER_WORD;
+      if (word < LIMIT_LOWER_WORD) word = LIMIT_LOWER_WORD;
+    end
+    final_word = word;
+  endfunction
+
+  // Reads for the model's step check, then ADP_DELAY against the reference
+  // and against the plant
+  task passes_checkpoint(int attempt);
+    bit [31:0] value;
+    bit [31:0] ginv;
+    bit [31:0] delay;
+    bit [31:0] stat;
+    int        size = cap_depth + CAP_HISTORY;
+    int        final_word;
+    int        offset = OPEN_END;
+    int        frame_length = 1 << frame_log2;
+    int        frame = (edge_now() / frame_length) * frame_length;
+    int        seen;
+    real       expected;
+    real       start_error;
+    real       final_error;
+    string     steps = "";
+    bit        valid;
+    poll_state();
+    reg_read(REG_ADP_STAT, stat);
+    reg_read(REG_ADP_GINV, ginv);
+    reg_read(REG_ADP_DELAY, delay);
+    read_capture(CAP_MEM_U, size, capture_u);
+    read_capture(CAP_MEM_ALIGNED, size, capture_y);
+    read_capture(CAP_MEM_RAW, cap_depth + CAP_RAW_EXTRA, capture_raw);
+    read_step();
+    read_bank(0);
+    read_bank(1);
+    reg_read(REG_STATE, value);
+    note_state(value, master.done_edge);
+    run_slots(2);
+    trace_record($sformatf("N %0d step", edge_now()));
+    check_candidate(int'(value[STATE_COEF_COMMIT]), int'(stat[STAT_HALVINGS+:4]));
+
+    // flat prefix in u, and the frame start and offset of the raw memory
+    for (int n = 0; n < PASSES_FLAT_CHECKED; n++)
+      if (capture_u[n] != {16'h0, 16'(PASSES_FLAT_LEVEL)}) begin
+        tb_error($sformatf("captured u[%0d] %08x outside the flat prefix", n, capture_u[n]));
+        return;
+      end
+    for (int start = frame; start >= 0 && offset == OPEN_END; start -= frame_length)
+      for (int shift = -RAW_OFFSET_SEARCH; shift <= RAW_OFFSET_SEARCH; shift++) begin
+        int base = start + CAP_FRAME_LEAD + CAP_ACT_TO_DAC - CAP_RAW_LEAD + plant_delay + shift;
+        bit same = 1'b1;
+        foreach (capture_raw[j])
+          if (capture_raw[j] != plant.adc_word(base + j, valid)) begin
+            same = 1'b0;
+            break;
+          end
+        if (same && offset == OPEN_END) offset = shift;
+      end
+    if (offset == OPEN_END) begin
+      tb_error("raw feedback memory matches the ADC port at no frame start and offset searched");
+      return;
+    end
+
+    passes_reference(final_word);
+    seen = int'(shortint'(delay[15:0]));
+    expected = 1.0 + plant.receiver.latency - real'(plant_delay) - real'(offset);
+    for (int pass = 0; pass < passes_seen; pass++)
+      steps = {steps, $sformatf(" %0d%+0d", passes_words[pass], passes_steps[pass])};
+    figure($sformatf("passes_attempt%0d", attempt), $sformatf(
+           "ADP_DELAY %0d/256, reference %0d/256 after %0d passes:%s, plant %0.3f samples, peak margin %0.1e",
+           seen, final_word, passes_seen, steps, expected, passes_peak_margin));
+    if (passes_peak_margin < PASSES_DECISIVE_PEAK)
+      tb_note($sformatf("coarse peak within %0.1e of the next lag, so l* is not decided",
+                        passes_peak_margin));
+    else if (seen - final_word > PASSES_REFERENCE_UNITS ||
+             final_word - seen > PASSES_REFERENCE_UNITS)
+      tb_error($sformatf("ADP_DELAY %0d/256, the alignment rule gives %0d/256", seen,
+                         final_word));
+
+    // the fourth pass takes no step, so only a settled capture meets the plant
+    start_error = real'(passes_words[0]) / real'(DELAY_ONE) - expected;
+    final_error = real'(seen) / real'(DELAY_ONE) - expected;
+    if (passes_seen < PASSES_MAX) begin
+      if (final_error > DELAY_TOLERANCE || final_error < -DELAY_TOLERANCE)
+        tb_error($sformatf("ADP_DELAY %0.3f samples after %0d passes, the plant delays by %0.3f",
+                           real'(seen) / real'(DELAY_ONE), passes_seen, expected));
+    end else if ((final_error < 0.0 ? -final_error : final_error) >=
+                 (start_error < 0.0 ? -start_error : start_error)) begin
+      tb_error($sformatf("ADP_DELAY %0.3f samples after four passes from %0.3f, no nearer the plant's %0.3f",
+                         real'(seen) / real'(DELAY_ONE),
+                         real'(passes_words[0]) / real'(DELAY_ONE), expected));
+    end
+  endtask
+
+  // A flat prefix over the coarse correlation puts the correlation peak at any
+  // lag. A slow real tone follows, which the fit of y = G*u + H*du follows
+  // exactly, so the fitted steps stay large and accurate far from the delay.
+  task passes_stimulus();
+    shortint stream_i[];
+    shortint stream_q[];
+    int      length = STIMULUS_LENGTH;
+    int      origin = edge_now() + 1;
+    real     start_phase = 2.0 * PI * stimulus_rng.uniform();
+    stream_i = new[length];
+    stream_q = new[length];
+    for (int offset = -PASSES_FLAT_MARGIN; offset < length - PASSES_FLAT_MARGIN; offset++) begin
+      int  index = ((offset - origin) % length + length) % length;
+      real phase = 2.0 * PI * PASSES_TONE_MHZ / SAMPLE_MHZ * real'(offset - PASSES_FLAT_LENGTH) +
+                   start_phase;
+      stream_i[index] = (offset < PASSES_FLAT_LENGTH) ? shortint'(PASSES_FLAT_LEVEL) :
+                        saturate16(round_real(PASSES_TONE_LEVEL * 32768.0 * $cos(phase)));
+      stream_q[index] = 16'sd0;
+    end
+    source.load(stream_i, stream_q);
+  endtask
+
+  task test_adapt_passes();
+    bit four_passes = 1'b0;
+    bit clamped = 1'b0;
+    adapt_setup(ADAPT_SLOTS, 12000000, 0.0, PLANT_LATENCY, 1'b1);
+    plant_delay = PASSES_PLANT_DELAY;
+    reg_write(REG_CAP_CFG, 32'(plant_delay));
+    run_until(1000);
+    for (int attempt = 0; attempt < PASSES_ATTEMPTS && !(four_passes && clamped) &&
+         error_count == 0; attempt++) begin
+      passes_stimulus();
+      run_slots(1 << frame_log2);
+      adapt_enable(1'b0, 1'b1);
+      wait_engine_left(ENGINE_IDLE, START_TIMEOUT, "adapt_passes step");
+      wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_passes step");
+      if (error_count != 0) return;
+      passes_checkpoint(attempt);
+      if (passes_seen == PASSES_MAX) four_passes = 1'b1;
+      if (passes_clamped_down) clamped = 1'b1;
+      adapt_disable();
+      wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_passes stop");
+    end
+    if (!four_passes) tb_error("no capture of the stimuli tried needed four passes");
+    if (!clamped) tb_error("no capture of the stimuli tried clamped a step downward");
+    if (four_passes) cover_hit("capture with four interpolation passes");
+    if (clamped) cover_hit("delay step clamped downward");
+  endtask

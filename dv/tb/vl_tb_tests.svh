@@ -1525,6 +1525,7 @@ class vl_tests extends vl_env;
       "adapt_solve": test_adapt_solve();
       "adapt_bypass": test_adapt_bypass();
       "adapt_capread": test_adapt_capread();
+      "adapt_passes": test_adapt_passes();
       default:       end_test({"unknown test ", test_name});
     endcase
   endtask
