@@ -1052,7 +1052,8 @@
     seen = int'(shortint'(delay[15:0]));
     expected = 1.0 + plant.receiver.latency - real'(plant_delay) - real'(offset);
     for (int pass = 0; pass < passes_seen; pass++)
-      steps = {steps, $sformatf(" %0d%+0d", passes_words[pass], passes_steps[pass])};
+      steps = {steps, $sformatf(" %0d%s%0d", passes_words[pass],
+                                (passes_steps[pass] < 0) ? "" : "+", passes_steps[pass])};
     figure($sformatf("passes_attempt%0d", attempt), $sformatf(
            "ADP_DELAY %0d/256, reference %0d/256 after %0d passes:%s, plant %0.3f samples, peak margin %0.1e",
            seen, final_word, passes_seen, steps, expected, passes_peak_margin));
