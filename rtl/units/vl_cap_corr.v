@@ -259,6 +259,7 @@ module vl_cap_corr (
   // ===========================================================================
   // Entry i pairs f[n + 8 + 16*group + i] with u[n] in corr_u_s1.
   reg [CORR_PAR*CORR_RAW_W-1:0] corr_line_s1;
+  reg [CORR_PAR*CORR_RAW_W-1:0] corr_cross_s1;
   reg [          CORR_IQ_W-1:0] corr_u_s1;
 
   always @(posedge clk) begin
@@ -266,6 +267,14 @@ module vl_cap_corr (
       corr_line_s1 <= {corr_f_data, corr_line_s1[CORR_PAR*CORR_RAW_W-1:CORR_RAW_W]};
     end
     corr_u_s1 <= corr_u_data;
+  end
+
+  // Second lag line for the cross products, so that each f register feeds
+  // one multiplier. It shifts every cycle so that synthesis keeps it apart
+  // from corr_line_s1. The two lines agree while the products are summed,
+  // because f is read on every cycle of a pass.
+  always @(posedge clk) begin
+    corr_cross_s1 <= {corr_f_data, corr_cross_s1[CORR_PAR*CORR_RAW_W-1:CORR_RAW_W]};
   end
 
   // ===========================================================================
@@ -298,6 +307,8 @@ module vl_cap_corr (
       wire signed [VL_SAMPLE_W-1:0] corr_u_im;
       wire signed [   VL_ADC_W-1:0] corr_f_re;
       wire signed [   VL_ADC_W-1:0] corr_f_im;
+      wire signed [   VL_ADC_W-1:0] corr_fx_re;
+      wire signed [   VL_ADC_W-1:0] corr_fx_im;
 
       reg signed  [CORR_PROD_W-1:0] corr_rr_s2;
       reg signed  [CORR_PROD_W-1:0] corr_ii_s2;
@@ -313,17 +324,19 @@ module vl_cap_corr (
       wire        [  CORR_DROP-1:0] corr_re_drop_unused;
       wire        [  CORR_DROP-1:0] corr_im_drop_unused;
 
-      assign corr_u_re = corr_u_s1[VL_SAMPLE_W-1:0];
-      assign corr_u_im = corr_u_s1[CORR_IQ_W-1:VL_SAMPLE_W];
-      assign corr_f_re = corr_line_s1[lag*CORR_RAW_W+:VL_ADC_W];
-      assign corr_f_im = corr_line_s1[lag*CORR_RAW_W+VL_ADC_W+:VL_ADC_W];
+      assign corr_u_re  = corr_u_s1[VL_SAMPLE_W-1:0];
+      assign corr_u_im  = corr_u_s1[CORR_IQ_W-1:VL_SAMPLE_W];
+      assign corr_f_re  = corr_line_s1[lag*CORR_RAW_W+:VL_ADC_W];
+      assign corr_f_im  = corr_line_s1[lag*CORR_RAW_W+VL_ADC_W+:VL_ADC_W];
+      assign corr_fx_re = corr_cross_s1[lag*CORR_RAW_W+:VL_ADC_W];
+      assign corr_fx_im = corr_cross_s1[lag*CORR_RAW_W+VL_ADC_W+:VL_ADC_W];
 
       // conj(u) * f
       always @(posedge clk) begin
         corr_rr_s2 <= corr_u_re * corr_f_re;
         corr_ii_s2 <= corr_u_im * corr_f_im;
-        corr_ri_s2 <= corr_u_re * corr_f_im;
-        corr_ir_s2 <= corr_u_im * corr_f_re;
+        corr_ri_s2 <= corr_u_re * corr_fx_im;
+        corr_ir_s2 <= corr_u_im * corr_fx_re;
         corr_re_s3 <= corr_rr_s2 + corr_ii_s2;
         corr_im_s3 <= corr_ri_s2 - corr_ir_s2;
       end
