@@ -159,18 +159,21 @@ module vl_cap_farrow #(
   // ===========================================================================
   // Valid line
   // ===========================================================================
-  reg                 farrow_fv_s0;
-  reg                 farrow_yv_s0;
-  reg                 farrow_yv_s1;
-  reg                 farrow_yv_s2;
-  reg                 farrow_yv_s3;
-  reg                 farrow_yv_s4;
-  reg                 farrow_yv_s5;
-  reg                 farrow_sum_s6;
-  reg                 farrow_sum_s7;
-  reg                 farrow_sum_s8;
-  reg                 farrow_sum_s9;
-  reg [FARROW_AW-1:0] farrow_y_addr;
+  reg                  farrow_fv_s0;
+  reg                  farrow_yv_s0;
+  reg                  farrow_yv_s1;
+  reg                  farrow_yv_s2;
+  reg                  farrow_yv_s3;
+  reg                  farrow_yv_s4;
+  reg                  farrow_yv_s5;
+  reg                  farrow_sum_s6;
+  reg                  farrow_sum_s7;
+  reg                  farrow_sum_s8;
+  reg                  farrow_sum_s9;
+  reg  [FARROW_AW-1:0] farrow_y_addr;
+  wire                 farrow_sum_s5;
+
+  assign farrow_sum_s5 = farrow_yv_s5 && (farrow_y_addr >= FARROW_FIRST_SUM);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +197,7 @@ module vl_cap_farrow #(
       farrow_yv_s3  <= farrow_yv_s2;
       farrow_yv_s4  <= farrow_yv_s3;
       farrow_yv_s5  <= farrow_yv_s4;
-      farrow_sum_s6 <= farrow_yv_s5 && (farrow_y_addr >= FARROW_FIRST_SUM);
+      farrow_sum_s6 <= farrow_sum_s5;
       farrow_sum_s7 <= farrow_sum_s6;
       farrow_sum_s8 <= farrow_sum_s7;
       farrow_sum_s9 <= farrow_sum_s8;
@@ -231,8 +234,22 @@ module vl_cap_farrow #(
   // ===========================================================================
   // Interpolation, per component
   // ===========================================================================
+  // The two parts read copies of the taps one and two cycles late, so that
+  // each tap register drives one multiplier and none is the slow reset and
+  // enable register of the taps. The taps are settled before the first read
+  // of a run, so the copies agree with them on every product.
+  reg [FARROW_TAPS*VL_PULSE_W-1:0] farrow_late_taps;
+  reg [FARROW_TAPS*VL_PULSE_W-1:0] farrow_later_taps;
+
+  always @(posedge clk) begin
+    farrow_late_taps  <= farrow_taps;
+    farrow_later_taps <= farrow_late_taps;
+  end
+
   reg [VL_SAMPLE_W-1:0] farrow_y_re_s5;
   reg [VL_SAMPLE_W-1:0] farrow_y_im_s5;
+  reg [VL_SAMPLE_W-1:0] farrow_y_cross_re_s5;
+  reg [VL_SAMPLE_W-1:0] farrow_y_cross_im_s5;
 
   genvar part;
   generate
@@ -255,7 +272,11 @@ module vl_cap_farrow #(
         wire signed [     VL_ADC_W-1:0] farrow_f;
         reg signed  [FARROW_PROD_W-1:0] farrow_hf_s2;
 
-        assign farrow_h = farrow_taps[tap*VL_PULSE_W+:VL_PULSE_W];
+        if (part == 0) begin : g_taps_late
+          assign farrow_h = farrow_late_taps[tap*VL_PULSE_W+:VL_PULSE_W];
+        end else begin : g_taps_later
+          assign farrow_h = farrow_later_taps[tap*VL_PULSE_W+:VL_PULSE_W];
+        end
         assign farrow_f = farrow_line_s1[tap*FARROW_RAW_W+part*VL_ADC_W+:VL_ADC_W];
 
         always @(posedge clk) begin
@@ -279,10 +300,12 @@ module vl_cap_farrow #(
       if (part == 0) begin : g_re
         always @(posedge clk) begin
           farrow_y_re_s5 <= farrow_sat(farrow_y_wide);
+          if (farrow_yv_s4) farrow_y_cross_re_s5 <= farrow_sat(farrow_y_wide);
         end
       end else begin : g_im
         always @(posedge clk) begin
           farrow_y_im_s5 <= farrow_sat(farrow_y_wide);
+          if (farrow_yv_s4) farrow_y_cross_im_s5 <= farrow_sat(farrow_y_wide);
         end
       end
     end
@@ -439,6 +462,68 @@ module vl_cap_farrow #(
     farrow_gmag_s6  <= farrow_gmag_s5;
   end
 
+  // ---------------------------------------------------------------------------
+  // Cross operand copies
+  // ---------------------------------------------------------------------------
+  // The cross products of the gain sum and of each fit sum read these
+  // copies, so that every operand register drives one multiplier. Each copy
+  // loads only when its slot will be summed, so that synthesis does not merge
+  // it with the plain register, and the two agree whenever the sum is
+  // enabled. The y copies of the gain sum sit beside y_s5 above.
+  reg signed [VL_SAMPLE_W-1:0] farrow_ag_u_re_s5;
+  reg signed [VL_SAMPLE_W-1:0] farrow_ag_u_im_s5;
+  reg signed [VL_SAMPLE_W-1:0] farrow_dg_du_re_s5;
+  reg signed [VL_SAMPLE_W-1:0] farrow_dg_du_im_s5;
+  reg signed [VL_SAMPLE_W-1:0] farrow_dg_g_re_s5;
+  reg signed [VL_SAMPLE_W-1:0] farrow_dg_g_im_s5;
+  reg signed [VL_SAMPLE_W-1:0] farrow_ud_u_re_s6;
+  reg signed [VL_SAMPLE_W-1:0] farrow_ud_u_im_s6;
+  reg signed [VL_SAMPLE_W-1:0] farrow_ud_du_re_s6;
+  reg signed [VL_SAMPLE_W-1:0] farrow_ud_du_im_s6;
+  reg signed [VL_SAMPLE_W-1:0] farrow_gy_g_re_s6;
+  reg signed [VL_SAMPLE_W-1:0] farrow_gy_g_im_s6;
+  reg signed [VL_SAMPLE_W-1:0] farrow_gy_y_re_s6;
+  reg signed [VL_SAMPLE_W-1:0] farrow_gy_y_im_s6;
+  reg signed [VL_SAMPLE_W-1:0] farrow_ug_u_re_s7;
+  reg signed [VL_SAMPLE_W-1:0] farrow_ug_u_im_s7;
+  reg signed [VL_SAMPLE_W-1:0] farrow_ug_g_re_s7;
+  reg signed [VL_SAMPLE_W-1:0] farrow_ug_g_im_s7;
+  reg signed [VL_SAMPLE_W-1:0] farrow_dy_du_re_s7;
+  reg signed [VL_SAMPLE_W-1:0] farrow_dy_du_im_s7;
+  reg signed [VL_SAMPLE_W-1:0] farrow_dy_y_re_s7;
+  reg signed [VL_SAMPLE_W-1:0] farrow_dy_y_im_s7;
+
+  always @(posedge clk) begin
+    if (farrow_yv_s4) begin
+      farrow_ag_u_re_s5  <= farrow_u_s4[VL_SAMPLE_W-1:0];
+      farrow_ag_u_im_s5  <= farrow_u_s4[FARROW_IQ_W-1:VL_SAMPLE_W];
+      farrow_dg_du_re_s5 <= farrow_du_re_s4;
+      farrow_dg_du_im_s5 <= farrow_du_im_s4;
+      farrow_dg_g_re_s5  <= farrow_g_re_s4;
+      farrow_dg_g_im_s5  <= farrow_g_im_s4;
+    end
+    if (farrow_sum_s5) begin
+      farrow_ud_u_re_s6  <= farrow_u_s5[VL_SAMPLE_W-1:0];
+      farrow_ud_u_im_s6  <= farrow_u_s5[FARROW_IQ_W-1:VL_SAMPLE_W];
+      farrow_ud_du_re_s6 <= farrow_du_re_s5;
+      farrow_ud_du_im_s6 <= farrow_du_im_s5;
+      farrow_gy_g_re_s6  <= farrow_g_re_s5;
+      farrow_gy_g_im_s6  <= farrow_g_im_s5;
+      farrow_gy_y_re_s6  <= farrow_y_re_s5;
+      farrow_gy_y_im_s6  <= farrow_y_im_s5;
+    end
+    if (farrow_sum_s6) begin
+      farrow_ug_u_re_s7  <= farrow_u_s6[VL_SAMPLE_W-1:0];
+      farrow_ug_u_im_s7  <= farrow_u_s6[FARROW_IQ_W-1:VL_SAMPLE_W];
+      farrow_ug_g_re_s7  <= farrow_g_re_s6;
+      farrow_ug_g_im_s7  <= farrow_g_im_s6;
+      farrow_dy_du_re_s7 <= farrow_du_re_s6;
+      farrow_dy_du_im_s7 <= farrow_du_im_s6;
+      farrow_dy_y_re_s7  <= farrow_y_re_s6;
+      farrow_dy_y_im_s7  <= farrow_y_im_s6;
+    end
+  end
+
   wire signed [VL_SAMPLE_W-1:0] farrow_u5_re;
   wire signed [VL_SAMPLE_W-1:0] farrow_u5_im;
   wire signed [VL_SAMPLE_W-1:0] farrow_u6_re;
@@ -458,6 +543,8 @@ module vl_cap_farrow #(
   // ===========================================================================
   wire signed [   VL_SAMPLE_W-1:0] farrow_y_re;
   wire signed [   VL_SAMPLE_W-1:0] farrow_y_im;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_y_cross_re;
+  wire signed [   VL_SAMPLE_W-1:0] farrow_y_cross_im;
 
   reg signed  [FARROW_GPROD_W-1:0] farrow_rr_s6;
   reg signed  [FARROW_GPROD_W-1:0] farrow_ii_s6;
@@ -469,13 +556,15 @@ module vl_cap_farrow #(
 
   assign farrow_y_re = farrow_y_re_s5;
   assign farrow_y_im = farrow_y_im_s5;
+  assign farrow_y_cross_re = farrow_y_cross_re_s5;
+  assign farrow_y_cross_im = farrow_y_cross_im_s5;
 
   // |u|^2 is the one of the g path, carried along
   always @(posedge clk) begin
     farrow_rr_s6    <= farrow_u5_re * farrow_y_re;
     farrow_ii_s6    <= farrow_u5_im * farrow_y_im;
-    farrow_ri_s6    <= farrow_u5_re * farrow_y_im;
-    farrow_ir_s6    <= farrow_u5_im * farrow_y_re;
+    farrow_ri_s6    <= farrow_ag_u_re_s5 * farrow_y_cross_im;
+    farrow_ir_s6    <= farrow_ag_u_im_s5 * farrow_y_cross_re;
     farrow_ag_re_s7 <= farrow_rr_s6 + farrow_ii_s6;
     farrow_ag_im_s7 <= farrow_ri_s6 - farrow_ir_s6;
     farrow_bg_s7    <= {1'b0, farrow_gmag_s6};
@@ -525,71 +614,91 @@ module vl_cap_farrow #(
   // ===========================================================================
   // Operands in stage 5, sums enabled in stage 7
   vl_cap_xsum u_dg (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .xsum_clear(farrow_clear),
-      .xsum_en_s7(farrow_sum_s7),
-      .xsum_a_re (farrow_du_re_s5),
-      .xsum_a_im (farrow_du_im_s5),
-      .xsum_b_re (farrow_g_re_s5),
-      .xsum_b_im (farrow_g_im_s5),
-      .xsum_re   (farrow_dg_re),
-      .xsum_im   (farrow_dg_im)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .xsum_clear     (farrow_clear),
+      .xsum_en_s7     (farrow_sum_s7),
+      .xsum_a_re      (farrow_du_re_s5),
+      .xsum_a_im      (farrow_du_im_s5),
+      .xsum_b_re      (farrow_g_re_s5),
+      .xsum_b_im      (farrow_g_im_s5),
+      .xsum_cross_a_re(farrow_dg_du_re_s5),
+      .xsum_cross_a_im(farrow_dg_du_im_s5),
+      .xsum_cross_b_re(farrow_dg_g_re_s5),
+      .xsum_cross_b_im(farrow_dg_g_im_s5),
+      .xsum_re        (farrow_dg_re),
+      .xsum_im        (farrow_dg_im)
   );
 
   // Operands in stage 6, sums enabled in stage 8
   vl_cap_xsum u_ud (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .xsum_clear(farrow_clear),
-      .xsum_en_s7(farrow_sum_s8),
-      .xsum_a_re (farrow_u6_re),
-      .xsum_a_im (farrow_u6_im),
-      .xsum_b_re (farrow_du_re_s6),
-      .xsum_b_im (farrow_du_im_s6),
-      .xsum_re   (farrow_ud_re),
-      .xsum_im   (farrow_ud_im)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .xsum_clear     (farrow_clear),
+      .xsum_en_s7     (farrow_sum_s8),
+      .xsum_a_re      (farrow_u6_re),
+      .xsum_a_im      (farrow_u6_im),
+      .xsum_b_re      (farrow_du_re_s6),
+      .xsum_b_im      (farrow_du_im_s6),
+      .xsum_cross_a_re(farrow_ud_u_re_s6),
+      .xsum_cross_a_im(farrow_ud_u_im_s6),
+      .xsum_cross_b_re(farrow_ud_du_re_s6),
+      .xsum_cross_b_im(farrow_ud_du_im_s6),
+      .xsum_re        (farrow_ud_re),
+      .xsum_im        (farrow_ud_im)
   );
 
   vl_cap_xsum u_gy (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .xsum_clear(farrow_clear),
-      .xsum_en_s7(farrow_sum_s8),
-      .xsum_a_re (farrow_g_re_s6),
-      .xsum_a_im (farrow_g_im_s6),
-      .xsum_b_re (farrow_y_re_s6),
-      .xsum_b_im (farrow_y_im_s6),
-      .xsum_re   (farrow_gy_re),
-      .xsum_im   (farrow_gy_im)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .xsum_clear     (farrow_clear),
+      .xsum_en_s7     (farrow_sum_s8),
+      .xsum_a_re      (farrow_g_re_s6),
+      .xsum_a_im      (farrow_g_im_s6),
+      .xsum_b_re      (farrow_y_re_s6),
+      .xsum_b_im      (farrow_y_im_s6),
+      .xsum_cross_a_re(farrow_gy_g_re_s6),
+      .xsum_cross_a_im(farrow_gy_g_im_s6),
+      .xsum_cross_b_re(farrow_gy_y_re_s6),
+      .xsum_cross_b_im(farrow_gy_y_im_s6),
+      .xsum_re        (farrow_gy_re),
+      .xsum_im        (farrow_gy_im)
   );
 
   // Operands in stage 7, sums enabled in stage 9 and complete with
   // farrow_done
   vl_cap_xsum u_ug (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .xsum_clear(farrow_clear),
-      .xsum_en_s7(farrow_sum_s9),
-      .xsum_a_re (farrow_u7_re),
-      .xsum_a_im (farrow_u7_im),
-      .xsum_b_re (farrow_g_re_s7),
-      .xsum_b_im (farrow_g_im_s7),
-      .xsum_re   (farrow_ug_re),
-      .xsum_im   (farrow_ug_im)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .xsum_clear     (farrow_clear),
+      .xsum_en_s7     (farrow_sum_s9),
+      .xsum_a_re      (farrow_u7_re),
+      .xsum_a_im      (farrow_u7_im),
+      .xsum_b_re      (farrow_g_re_s7),
+      .xsum_b_im      (farrow_g_im_s7),
+      .xsum_cross_a_re(farrow_ug_u_re_s7),
+      .xsum_cross_a_im(farrow_ug_u_im_s7),
+      .xsum_cross_b_re(farrow_ug_g_re_s7),
+      .xsum_cross_b_im(farrow_ug_g_im_s7),
+      .xsum_re        (farrow_ug_re),
+      .xsum_im        (farrow_ug_im)
   );
 
   vl_cap_xsum u_dy (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .xsum_clear(farrow_clear),
-      .xsum_en_s7(farrow_sum_s9),
-      .xsum_a_re (farrow_du_re_s7),
-      .xsum_a_im (farrow_du_im_s7),
-      .xsum_b_re (farrow_y_re_s7),
-      .xsum_b_im (farrow_y_im_s7),
-      .xsum_re   (farrow_dy_re),
-      .xsum_im   (farrow_dy_im)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .xsum_clear     (farrow_clear),
+      .xsum_en_s7     (farrow_sum_s9),
+      .xsum_a_re      (farrow_du_re_s7),
+      .xsum_a_im      (farrow_du_im_s7),
+      .xsum_b_re      (farrow_y_re_s7),
+      .xsum_b_im      (farrow_y_im_s7),
+      .xsum_cross_a_re(farrow_dy_du_re_s7),
+      .xsum_cross_a_im(farrow_dy_du_im_s7),
+      .xsum_cross_b_re(farrow_dy_y_re_s7),
+      .xsum_cross_b_im(farrow_dy_y_im_s7),
+      .xsum_re        (farrow_dy_re),
+      .xsum_im        (farrow_dy_im)
   );
 
   // |du|^2 and |g|^2, operands in stage 4

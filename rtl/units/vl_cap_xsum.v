@@ -12,6 +12,13 @@ module vl_cap_xsum (
     input wire [15:0] xsum_b_re,
     input wire [15:0] xsum_b_im,
 
+    // copies of a and b for the cross products, equal whenever xsum_en_s7
+    // follows two cycles later
+    input wire [15:0] xsum_cross_a_re,
+    input wire [15:0] xsum_cross_a_im,
+    input wire [15:0] xsum_cross_b_re,
+    input wire [15:0] xsum_cross_b_im,
+
     // sum of conj(a) * b, complete two cycles after the last xsum_en_s7
     output wire [47:0] xsum_re,
     output wire [47:0] xsum_im
@@ -30,6 +37,10 @@ module vl_cap_xsum (
   wire signed [VL_SAMPLE_W-1:0] xsum_ai;
   wire signed [VL_SAMPLE_W-1:0] xsum_br;
   wire signed [VL_SAMPLE_W-1:0] xsum_bi;
+  wire signed [VL_SAMPLE_W-1:0] xsum_cross_ar;
+  wire signed [VL_SAMPLE_W-1:0] xsum_cross_ai;
+  wire signed [VL_SAMPLE_W-1:0] xsum_cross_br;
+  wire signed [VL_SAMPLE_W-1:0] xsum_cross_bi;
 
   reg signed  [XSUM_PROD_W-1:0] xsum_rr_s6;
   reg signed  [XSUM_PROD_W-1:0] xsum_ii_s6;
@@ -42,12 +53,16 @@ module vl_cap_xsum (
   assign xsum_ai = xsum_a_im;
   assign xsum_br = xsum_b_re;
   assign xsum_bi = xsum_b_im;
+  assign xsum_cross_ar = xsum_cross_a_re;
+  assign xsum_cross_ai = xsum_cross_a_im;
+  assign xsum_cross_br = xsum_cross_b_re;
+  assign xsum_cross_bi = xsum_cross_b_im;
 
   always @(posedge clk) begin
     xsum_rr_s6 <= xsum_ar * xsum_br;
     xsum_ii_s6 <= xsum_ai * xsum_bi;
-    xsum_ri_s6 <= xsum_ar * xsum_bi;
-    xsum_ir_s6 <= xsum_ai * xsum_br;
+    xsum_ri_s6 <= xsum_cross_ar * xsum_cross_bi;
+    xsum_ir_s6 <= xsum_cross_ai * xsum_cross_br;
     xsum_re_s7 <= xsum_rr_s6 + xsum_ii_s6;
     xsum_im_s7 <= xsum_ri_s6 - xsum_ir_s6;
   end
