@@ -21,6 +21,7 @@ module vl_act_chk #(
     input logic                               act_wr_land_valid,
     input logic                               act_wr_land_bank,
     input logic [DPD_ORDER*DPD_MEMORY*32-1:0] act_coef_s36,
+    input logic [DPD_ORDER*DPD_MEMORY*32-1:0] act_coef_cross_s36,
     input logic [DPD_ORDER*DPD_MEMORY*32-1:0] act_coef_bank0,
     input logic [DPD_ORDER*DPD_MEMORY*32-1:0] act_coef_bank1
 );
@@ -76,6 +77,10 @@ module vl_act_chk #(
       act_bank_s35 ? act_coef_bank1 : act_coef_bank0
   )))
   else $error("products read coefficients from more than one bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_cycles >= 1) |-> (act_coef_cross_s36 == act_coef_s36))
+  else $error("cross products read other coefficients than the direct products");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       act_wr_land_valid |-> (act_wr_land_bank != act_bank_s35))

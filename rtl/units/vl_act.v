@@ -350,6 +350,7 @@ module vl_act #(
   // Basis taps, tap m = slot n - m
   // ---------------------------------------------------------------------------
   wire [DPD_MEMORY*ACT_BASIS_W-1:0] act_tap_s36;
+  wire [DPD_MEMORY*ACT_BASIS_W-1:0] act_tap_cross_s36;
   wire [           ACT_BASIS_W-1:0] act_tap_in;
 
   assign act_tap_in = act_basis_live ? act_basis_s36 : {ACT_BASIS_W{1'b0}};
@@ -357,25 +358,51 @@ module vl_act #(
   // Tap 0 is the basis register itself. The older taps need no reset. While
   // the basis refills after a reset, zeros shift through every tap before
   // the first live term arrives.
+  //
+  // The cross products read a second line of the older taps, so that each
+  // tap register drives one multiplier. The second line is reset, so that
+  // synthesis does not merge it with the first, and the two agree once the
+  // zeros of the refill have passed.
   generate
     if (DPD_MEMORY == 1) begin : g_tap_one
-      assign act_tap_s36 = act_tap_in;
+      assign act_tap_s36       = act_tap_in;
+      assign act_tap_cross_s36 = act_tap_in;
     end else if (DPD_MEMORY == 2) begin : g_tap_two
       reg [ACT_BASIS_W-1:0] act_tap_old;
+      reg [ACT_BASIS_W-1:0] act_tap_cross_old;
 
       always @(posedge clk) begin
         act_tap_old <= act_tap_in;
       end
 
-      assign act_tap_s36 = {act_tap_old, act_tap_in};
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          act_tap_cross_old <= {ACT_BASIS_W{1'b0}};
+        end else begin
+          act_tap_cross_old <= act_tap_in;
+        end
+      end
+
+      assign act_tap_s36       = {act_tap_old, act_tap_in};
+      assign act_tap_cross_s36 = {act_tap_cross_old, act_tap_in};
     end else begin : g_tap_line
       reg [(DPD_MEMORY-1)*ACT_BASIS_W-1:0] act_tap_old;
+      reg [(DPD_MEMORY-1)*ACT_BASIS_W-1:0] act_tap_cross_old;
 
       always @(posedge clk) begin
         act_tap_old <= {act_tap_old[(DPD_MEMORY-2)*ACT_BASIS_W-1:0], act_tap_in};
       end
 
-      assign act_tap_s36 = {act_tap_old, act_tap_in};
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          act_tap_cross_old <= {((DPD_MEMORY - 1) * ACT_BASIS_W) {1'b0}};
+        end else begin
+          act_tap_cross_old <= {act_tap_cross_old[(DPD_MEMORY-2)*ACT_BASIS_W-1:0], act_tap_in};
+        end
+      end
+
+      assign act_tap_s36       = {act_tap_old, act_tap_in};
+      assign act_tap_cross_s36 = {act_tap_cross_old, act_tap_in};
     end
   endgenerate
 
@@ -383,12 +410,25 @@ module vl_act #(
   // Coefficient set of the slot
   // ---------------------------------------------------------------------------
   reg [ACT_BANK_W-1:0] act_coef_s36;
+  reg [ACT_BANK_W-1:0] act_coef_cross_s36;
 
   always @(posedge clk) begin
     if (act_bank_s35) begin
       act_coef_s36 <= act_coef_bank1;
     end else begin
       act_coef_s36 <= act_coef_bank0;
+    end
+  end
+
+  // Copy for the cross products, reset so that synthesis keeps it apart.
+  // It equals act_coef_s36 from the first clock after reset.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_coef_cross_s36 <= {ACT_BANK_W{1'b0}};
+    end else if (act_bank_s35) begin
+      act_coef_cross_s36 <= act_coef_bank1;
+    end else begin
+      act_coef_cross_s36 <= act_coef_bank0;
     end
   end
 
@@ -409,6 +449,10 @@ module vl_act #(
         wire signed [            VL_COEF_W-1:0] act_a_im;
         wire signed [          VL_SAMPLE_W-1:0] act_b_re;
         wire signed [          VL_SAMPLE_W-1:0] act_b_im;
+        wire signed [            VL_COEF_W-1:0] act_cross_a_re;
+        wire signed [            VL_COEF_W-1:0] act_cross_a_im;
+        wire signed [          VL_SAMPLE_W-1:0] act_cross_b_re;
+        wire signed [          VL_SAMPLE_W-1:0] act_cross_b_im;
         wire signed [           ACT_PROD_W-1:0] act_rr;
         wire signed [           ACT_PROD_W-1:0] act_ii;
         wire signed [           ACT_PROD_W-1:0] act_ri;
@@ -433,11 +477,15 @@ module vl_act #(
         assign act_a_im = $signed(act_coef_s36[ENTRY*ACT_IQ_W+VL_COEF_W+:VL_COEF_W]);
         assign act_b_re = $signed(act_tap_s36[TAP*ACT_IQ_W+:VL_SAMPLE_W]);
         assign act_b_im = $signed(act_tap_s36[TAP*ACT_IQ_W+VL_SAMPLE_W+:VL_SAMPLE_W]);
+        assign act_cross_a_re = $signed(act_coef_cross_s36[ENTRY*ACT_IQ_W+:VL_COEF_W]);
+        assign act_cross_a_im = $signed(act_coef_cross_s36[ENTRY*ACT_IQ_W+VL_COEF_W+:VL_COEF_W]);
+        assign act_cross_b_re = $signed(act_tap_cross_s36[TAP*ACT_IQ_W+:VL_SAMPLE_W]);
+        assign act_cross_b_im = $signed(act_tap_cross_s36[TAP*ACT_IQ_W+VL_SAMPLE_W+:VL_SAMPLE_W]);
 
         assign act_rr = act_a_re * act_b_re;
         assign act_ii = act_a_im * act_b_im;
-        assign act_ri = act_a_re * act_b_im;
-        assign act_ir = act_a_im * act_b_re;
+        assign act_ri = act_cross_a_re * act_cross_b_im;
+        assign act_ir = act_cross_a_im * act_cross_b_re;
 
         assign {act_rr_sign_unused, act_rr_part} = $unsigned(act_rr >>> SHIFT);
         assign {act_ii_sign_unused, act_ii_part} = $unsigned(act_ii >>> SHIFT);
