@@ -126,8 +126,8 @@ module vl_fsc_meas #(
   reg  [   NUM_CARRIERS-1:0] meas_enable_prev;
   reg  [    MEAS_LOG2_W-1:0] meas_log2_prev;
 
-  reg  [    VL_SAMPLE_W-1:0] meas_y_i_s0;
-  reg  [    VL_SAMPLE_W-1:0] meas_y_q_s0;
+  reg  [    VL_SAMPLE_W-1:0] meas_x_i_s0;
+  reg  [    VL_SAMPLE_W-1:0] meas_x_q_s0;
   reg  [   VL_REMOVED_W-1:0] meas_r_i_s0;
   reg  [   VL_REMOVED_W-1:0] meas_r_q_s0;
 
@@ -164,9 +164,13 @@ module vl_fsc_meas #(
     end
   end
 
+  // The CFR input equals the pass-1 input and fits 16 bits, so the sum is
+  // taken modulo 2^16. It is formed on the way in because a plain copy of
+  // the pass-2 output is merged by synthesis with the capture unit's u
+  // register, which also drives the u memories.
   always @(posedge clk) begin
-    meas_y_i_s0 <= cpg_y_i;
-    meas_y_q_s0 <= cpg_y_q;
+    meas_x_i_s0 <= cpg_y_i + cpg_r_i[VL_SAMPLE_W-1:0];
+    meas_x_q_s0 <= cpg_y_q + cpg_r_q[VL_SAMPLE_W-1:0];
     meas_r_i_s0 <= cpg_r_i;
     meas_r_q_s0 <= cpg_r_q;
   end
@@ -216,11 +220,9 @@ module vl_fsc_meas #(
     end
   endfunction
 
-  // The CFR input equals the pass-1 input and fits 16 bits, so the sum is
-  // taken modulo 2^16.
   always @(posedge clk) begin
-    meas_x_i_s1  <= meas_y_i_s0 + meas_r_i_s0[VL_SAMPLE_W-1:0];
-    meas_x_q_s1  <= meas_y_q_s0 + meas_r_q_s0[VL_SAMPLE_W-1:0];
+    meas_x_i_s1  <= meas_x_i_s0;
+    meas_x_q_s1  <= meas_x_q_s0;
     meas_rs_i_s1 <= meas_sat_removed(meas_r_i_s0);
     meas_rs_q_s1 <= meas_sat_removed(meas_r_q_s0);
   end
