@@ -234,22 +234,17 @@ module vl_cap_farrow #(
   // ===========================================================================
   // Interpolation, per component
   // ===========================================================================
-  // The two parts read copies of the taps one and two cycles late, so that
-  // each tap register drives one multiplier and none is the slow reset and
-  // enable register of the taps. The taps are settled before the first read
-  // of a run, so the copies agree with them on every product.
+  // The imaginary part reads a copy of the taps one cycle late, so that each
+  // tap register drives one multiplier. The taps are settled before the
+  // first read of a run, so the copy agrees with them on every product.
   reg [FARROW_TAPS*VL_PULSE_W-1:0] farrow_late_taps;
-  reg [FARROW_TAPS*VL_PULSE_W-1:0] farrow_later_taps;
 
   always @(posedge clk) begin
-    farrow_late_taps  <= farrow_taps;
-    farrow_later_taps <= farrow_late_taps;
+    farrow_late_taps <= farrow_taps;
   end
 
   reg [VL_SAMPLE_W-1:0] farrow_y_re_s5;
   reg [VL_SAMPLE_W-1:0] farrow_y_im_s5;
-  reg [VL_SAMPLE_W-1:0] farrow_y_cross_re_s5;
-  reg [VL_SAMPLE_W-1:0] farrow_y_cross_im_s5;
 
   genvar part;
   generate
@@ -272,10 +267,10 @@ module vl_cap_farrow #(
         wire signed [     VL_ADC_W-1:0] farrow_f;
         reg signed  [FARROW_PROD_W-1:0] farrow_hf_s2;
 
-        if (part == 0) begin : g_taps_late
+        if (part == 0) begin : g_taps_now
+          assign farrow_h = farrow_taps[tap*VL_PULSE_W+:VL_PULSE_W];
+        end else begin : g_taps_late
           assign farrow_h = farrow_late_taps[tap*VL_PULSE_W+:VL_PULSE_W];
-        end else begin : g_taps_later
-          assign farrow_h = farrow_later_taps[tap*VL_PULSE_W+:VL_PULSE_W];
         end
         assign farrow_f = farrow_line_s1[tap*FARROW_RAW_W+part*VL_ADC_W+:VL_ADC_W];
 
@@ -300,12 +295,10 @@ module vl_cap_farrow #(
       if (part == 0) begin : g_re
         always @(posedge clk) begin
           farrow_y_re_s5 <= farrow_sat(farrow_y_wide);
-          if (farrow_yv_s4) farrow_y_cross_re_s5 <= farrow_sat(farrow_y_wide);
         end
       end else begin : g_im
         always @(posedge clk) begin
           farrow_y_im_s5 <= farrow_sat(farrow_y_wide);
-          if (farrow_yv_s4) farrow_y_cross_im_s5 <= farrow_sat(farrow_y_wide);
         end
       end
     end
@@ -465,13 +458,10 @@ module vl_cap_farrow #(
   // ---------------------------------------------------------------------------
   // Cross operand copies
   // ---------------------------------------------------------------------------
-  // The cross products of the gain sum and of each fit sum read these
-  // copies, so that every operand register drives one multiplier. Each copy
-  // loads only when its slot will be summed, so that synthesis does not merge
-  // it with the plain register, and the two agree whenever the sum is
-  // enabled. The y copies of the gain sum sit beside y_s5 above.
-  reg signed [VL_SAMPLE_W-1:0] farrow_ag_u_re_s5;
-  reg signed [VL_SAMPLE_W-1:0] farrow_ag_u_im_s5;
+  // The cross products of each fit sum read these copies, so that every
+  // operand register drives one multiplier. Each copy loads only when its
+  // slot will be summed, so that synthesis does not merge it with the plain
+  // register, and the two agree whenever the sum is enabled.
   reg signed [VL_SAMPLE_W-1:0] farrow_dg_du_re_s5;
   reg signed [VL_SAMPLE_W-1:0] farrow_dg_du_im_s5;
   reg signed [VL_SAMPLE_W-1:0] farrow_dg_g_re_s5;
@@ -495,8 +485,6 @@ module vl_cap_farrow #(
 
   always @(posedge clk) begin
     if (farrow_yv_s4) begin
-      farrow_ag_u_re_s5  <= farrow_u_s4[VL_SAMPLE_W-1:0];
-      farrow_ag_u_im_s5  <= farrow_u_s4[FARROW_IQ_W-1:VL_SAMPLE_W];
       farrow_dg_du_re_s5 <= farrow_du_re_s4;
       farrow_dg_du_im_s5 <= farrow_du_im_s4;
       farrow_dg_g_re_s5  <= farrow_g_re_s4;
@@ -543,8 +531,6 @@ module vl_cap_farrow #(
   // ===========================================================================
   wire signed [   VL_SAMPLE_W-1:0] farrow_y_re;
   wire signed [   VL_SAMPLE_W-1:0] farrow_y_im;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_y_cross_re;
-  wire signed [   VL_SAMPLE_W-1:0] farrow_y_cross_im;
 
   reg signed  [FARROW_GPROD_W-1:0] farrow_rr_s6;
   reg signed  [FARROW_GPROD_W-1:0] farrow_ii_s6;
@@ -556,15 +542,13 @@ module vl_cap_farrow #(
 
   assign farrow_y_re = farrow_y_re_s5;
   assign farrow_y_im = farrow_y_im_s5;
-  assign farrow_y_cross_re = farrow_y_cross_re_s5;
-  assign farrow_y_cross_im = farrow_y_cross_im_s5;
 
   // |u|^2 is the one of the g path, carried along
   always @(posedge clk) begin
     farrow_rr_s6    <= farrow_u5_re * farrow_y_re;
     farrow_ii_s6    <= farrow_u5_im * farrow_y_im;
-    farrow_ri_s6    <= farrow_ag_u_re_s5 * farrow_y_cross_im;
-    farrow_ir_s6    <= farrow_ag_u_im_s5 * farrow_y_cross_re;
+    farrow_ri_s6    <= farrow_u5_re * farrow_y_im;
+    farrow_ir_s6    <= farrow_u5_im * farrow_y_re;
     farrow_ag_re_s7 <= farrow_rr_s6 + farrow_ii_s6;
     farrow_ag_im_s7 <= farrow_ri_s6 - farrow_ir_s6;
     farrow_bg_s7    <= {1'b0, farrow_gmag_s6};
