@@ -141,3 +141,84 @@ T3-6    One off-centre narrow carrier kept 0.21       medium     Joint least-squ
         normalization absorbed the carrier-phase
         part of the delay
 ======  ============================================  =========  ==============================================  ==========================================
+
+4. Fourth review
+================
+
+A reading of the synthesis reports, the target runs and the line coverage of
+the landed design found the cases below. Each fix that changes behaviour is
+in the interface specification at the section named.
+
+======  ============================================  =========  ==============================================  ==========================================
+ID      Failing case                                  Severity   Fix                                             Test or run
+======  ============================================  =========  ==============================================  ==========================================
+R4-1    The capture unit's gain-fit products missed   high       Each fit product group reads its operands at a  ``make synth``, ``adapt_step``,
+        the slow corner by 797 ps, because one                   stage of its own, so no register drives more    ``adapt_loop``, ``adapt_fresh``,
+        interpolated-sample register drove six                   than two multipliers, and the y memory write    ``adapt_narrow``, ``adapt_clip``,
+        multipliers and the write data of the y                  data has its own register                       ``adapt_cap1k``, ``adapt_cap8k``,
+        memory over 17 macros through one inverter                                                               ``adapt_collide``
+R4-2    The weight unit's divider selected a          medium     The next carrier's dividend is registered a     ``make synth``, ``commit``, ``recommit``,
+        carrier, subtracted 28 bits and wrote the                cycle ahead, with the divider's cycle count     ``fsc_enable``, ``fsc_car2``,
+        quotient in one stage, 46 ps late by the                 unchanged                                       ``fsc_silent``, ``fsc_cluster``
+        synthesis estimate of the layout
+R4-3    The Gram accumulators' load flag fanned out   medium     Terms outside the accumulated range are zeroed  ``make synth``, ``adapt_step``,
+        to over 1,500 multiplexer bits ahead of the              a stage early, and the load flag selects after  ``adapt_step_low``, ``vl_nwt_tb``
+        sum adders                                               the adders
+R4-4    The APB address decode reached the            medium     Address, data and strobes are registered in     ``make synth``, ``regs``, ``coef``,
+        sequencer's bank, tag and counter flops                  the setup cycle. No wait state is added, and    ``adapt_host``, ``adapt_collide``,
+        through the write judgement in one cycle, 31             the decision stays in the first access cycle    ``cnt_collide``, ``make formal``
+        ps late against the 600 ps input delay                   (section 2.5)                                   (``reg_apb_complete``)
+R4-5    One basis sample register fed the products    medium     Every other order multiplies a stage early      ``make synth``, ``passthrough``,
+        of every order in one stage                              from the power chain's step register, at        ``bypass``, ``params_ord3``,
+                                                                 unchanged latency                               ``params_ord9``, ``adapt_ord3``,
+                                                                                                                 ``adapt_ord9``
+R4-6    The threshold rose only once an estimate      high       ``FSC_GUARD``: raise 1 dB and lower 2.5 dB      ``fsc_share`` (0.984 of budget),
+        passed the budget, and the estimate reads up             below the budget at reset (section 5.5)         ``vl_fsc_ctl_tb``, model self-tests
+        to 0.5 dB low, so ``fsc_share`` ended at
+        3.06 % and 5.42 % EVM against budgets of 3 %
+        and 5 %
+R4-7    A single frame's noise estimate scatters by   medium     Raise and lower only when the frame and the     ``fsc_papr`` (6.97 dB), ``fsc_papr_mix``,
+        several dB, so raises at a guard hold the                mean of the last four update frames agree       ``vl_fsc_ctl_tb``
+        threshold high and ``fsc_papr`` missed its               (section 5.5)
+        PAPR
+R4-8    A raise held the weights, so half the         medium     The weights step at every update                ``fsc_retune`` (-61.4 and -62.3 dBc),
+        updates did no sharing, and ``fsc_retune``                                                               ``fsc_share``
+        read -59.8 dBc outside the carriers
+R4-9    The class-0 prototype falls only 13 dB at     medium     Kaiser window of beta 3.5 for class 0 (about    ``fsc_papr_mix``, ``fsc_papr_long`` to
+        its band edge, so a 4.8 Msym/s carrier puts              23 dB at the edge). No 255-tap prototype        ``fsc_papr_long3`` (known failures)
+        -44.7 dBc of CFR noise outside the carriers              reaches -60 dBc there, so the miss stays
+                                                                 listed
+R4-10   A step of 0.5 left the weakly excited         medium     ``MU`` resets to 1.0 (section 8.1). The         ``adapt_fresh_full``,
+        high-order directions short, so the window               remaining scatter of about 1.4 dB between       ``adapt_fresh_full2``,
+        right after a 0.5 dB drift read -44.7 dBc                windows belongs to the measurement              ``adapt_fresh_long`` (known failure at
+                                                                                                                 -44.77 dBc)
+R4-11   Four-pass captures and a rollback took        high       After a rollback the kept step is written       ``iter_cycles``, ``iter_cycles_short``,
+        276,348 cycles between ``ITER`` advances                 again with the new ``h``, without a capture or  ``iter_cycles_passes``, ``vl_nwt_tb``
+                                                                 solve (section 7.5)                             (``kept_step``)
+R4-12   The iteration time left out the wait for a    low        Measured between successive ``ITER`` advances,  ``iter_cycles``, ``iter_cycles_short``
+        capture slot                                             waits included, and failed past 250,000
+R4-13   No test reached a capture rejected for a      medium     Test added. Bypass set inside a capture         ``adapt_bypass``, ``make coverage``
+        DPD-bypassed sample (DR-04)                              rejects it. Clearing bypass just before a
+                                                                 frame start never put a bypassed sample into a
+                                                                 capture, because the sequencer takes a later
+                                                                 frame start
+R4-14   The precision of the coarse correlation       low        None. The joint fit removes the residual        ``adapt_passes`` (seed 188, near-tied lags
+        magnitudes is not specified, so on a flat                delay, and a lag within one sample of the peak  2.1e-6 apart)
+        peak the design may pick a lag next to the               leaves the fit in range
+        exact maximum
+R4-15   Each correlator lag register fed two lag      medium     A second lag line, shifted every cycle, feeds   ``make synth``, every ``adapt_`` test
+        products, 226 ps short of the clock before               the cross products                              bit-exact against the model
+        repair
+R4-16   Fit-sum operands and the Farrow taps each     medium     Operand copies that load only for summed        ``make synth``, every ``adapt_`` test,
+        fed two products, and the fair-share                     slots, imaginary-part taps from a copy one      ``fsc_update_once``, ``fsc_car2``,
+        measurement's copy of the CFR output was                 cycle late, and the CFR input sum formed on     ``vl_fsc_meas_tb``
+        merged with the capture unit's u register                the way into the measurement
+        that drives the u memories
+R4-17   Actuator coefficient and tap registers each   medium     The cross products read reset copies of the     ``make synth``, ``passthrough``, ``coef``,
+        fed two term products, 137 ps short                      coefficient set and the older taps, and a       ``params_ord3``, ``params_ord9``,
+                                                                 bound assertion checks the coefficient copy     ``params_mem1``, ``params_mem6``,
+                                                                                                                 ``adapt_step``
+R4-18   Single-stage 16x16 products still miss the    medium     None yet. Listed as a known issue after two     ``make synth``
+        slow corner by up to 164 ps before repair,               rounds of fixes
+        on the multipliers' own select nets
+======  ============================================  =========  ==============================================  ==========================================
