@@ -517,7 +517,8 @@ Test                Stimulus and checks
                     moves carrier 0 by 1.5 MHz right after the rejection. The first change
                     of ``CFR_EFF`` after the rejection must fall at a frame start after it
                     and before the retry's frame start, which must be four frames after the
-                    rejected one when no commit intervenes. A raise moves the threshold by exactly ``THR_STEP``, an
+                    rejected one when no commit intervenes. A raise moves the threshold by
+                    exactly ``THR_STEP`` and each weight by one step factor at most, an
                     update moves a weight and keeps the threshold, and a commit sets
                     ``COMMIT_DONE`` and ``ACT_FREQ``, leaves ``RESTORE`` and restarts with a
                     Gram capture no earlier than ``FREEZE_FRAMES`` after the swap. The pulse
@@ -912,10 +913,15 @@ checks it.
 ``make test-sim`` runs the list ``dv/cases/tests.txt`` in the simulator and
 ``make test-verilator`` runs it in Verilator, with the coverage counting of
 section 7. A test starts as soon as the Verilator build of its parameters is
-done. Both call ``dv/run_tests.py``,
-which runs every test in its own folder, checks its trace with the model, and
-ends with one line ``N passed, N failed``. The commands of the simulator come
-from ``tools/``.
+done. Both call ``dv/run_tests.py``, which runs every test in its own folder,
+checks its trace with the model, and ends with one line ``N passed, N
+failed``. The commands of the simulator come from ``tools/``.
+
+CI runs ``make lint``, ``elab``, ``test``, ``coverage``, ``formal``,
+``mutants`` and ``mutants-prove`` in that order, each to its end, and adds up
+the summary lines of every step. A step that exits nonzero without a counted
+failure counts as one failure, so a step that cannot run fails. ``make
+targets``, ``synth``, ``gls``, ``xstart`` and ``pnr`` run outside CI.
 
 The long target runs are listed in ``dv/cases/targets.txt`` in the same
 format. They take millions of cycles each and are run by the same runner with

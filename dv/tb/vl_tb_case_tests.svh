@@ -238,10 +238,20 @@
         if (int'(eff_after[15:0]) != int'(eff_before[15:0]) + RELEASE_THR_STEP)
           tb_error($sformatf("threshold in force %0d after %0d, expected a raise by %0d",
                              eff_after[15:0], eff_before[15:0], RELEASE_THR_STEP));
-        for (int c = 0; c < carriers; c++)
-          if (weight_after[c] != weight_before[c])
+        // a raise also steps the weights, each by one factor at most
+        for (int c = 0; c < carriers; c++) begin
+          real widest = real'(256 + FSC_CFG_RESET[7:0]) / real'(256 - FSC_CFG_RESET[7:0]);
+          real ratio;
+          if ((weight_after[c] == 0) != (weight_before[c] == 0))
             tb_error($sformatf("WEIGHT %0d moved from %0d to %0d across a threshold raise", c,
                                weight_before[c], weight_after[c]));
+          else if (weight_before[c] >= 256) begin
+            ratio = real'(weight_after[c]) / real'(weight_before[c]);
+            if (ratio > widest * 1.01 || ratio < 0.99 / widest)
+              tb_error($sformatf("WEIGHT %0d moved from %0d to %0d in one raise", c,
+                                 weight_before[c], weight_after[c]));
+          end
+        end
       end
       "weight": begin
         bit moved_weight = 1'b0;
