@@ -218,7 +218,9 @@ R4-17   Actuator coefficient and tap registers each   medium     The cross produ
         fed two term products, 137 ps short                      coefficient set and the older taps, and a       ``params_ord3``, ``params_ord9``,
                                                                  bound assertion checks the coefficient copy     ``params_mem1``, ``params_mem6``,
                                                                                                                  ``adapt_step``
-R4-18   Single-stage 16x16 products still miss the    medium     None yet. Listed as a known issue after two     ``make synth``
-        slow corner by up to 164 ps before repair,               rounds of fixes
-        on the multipliers' own select nets
+R4-18   The reciprocal square root of the fair-share  medium     None yet. Listed as a known issue after two     ``make synth``
+        control unit and single-stage 16x16 products             rounds of fixes
+        still miss the slow corner, by up to 284 ps
+        before repair, on the multipliers' own
+        select nets
 ======  ============================================  =========  ==============================================  ==========================================
