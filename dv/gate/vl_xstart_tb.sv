@@ -20,7 +20,7 @@ module vl_xstart_tb;
 
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_STATUS = 12'h020;
-  localparam logic [11:0] ADDR_UNMAPPED = 12'h034;
+  localparam logic [11:0] ADDR_UNMAPPED = 12'h038;
   localparam logic [31:0] ID_VALUE = 32'h564C4450;
 
   // ---------------------------------------------------------------------------
