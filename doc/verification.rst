@@ -868,7 +868,7 @@ write accepted: <reason>                    ``adapt_host``
 underflow in an evaluation capture          ``adapt_uflow``
 carrier commit during a capture             ``adapt_freeze``
 adc_valid gap in a reference capture        ``adapt_gap``
-CFR changed while the hold was released     ``adapt_gap``
+CFR changed while the hold was released     ``adapt_gap``, ``adapt_release``
 adaptation on a non-default build           ``adapt_build``
 capture rejected: CORR, GAIN                ``adapt_reject``
 pair repeated after a power change          ``adapt_power``

@@ -230,7 +230,10 @@
     if (change_frame <= rejected_edge - RELEASE_MARGIN || change_frame >= retry_frame)
       tb_error($sformatf("CFR change at frame start %0d, outside the released interval from edge %0d to frame start %0d",
                          change_frame, rejected_edge, retry_frame));
-    else cover_hit({"CFR change inside the released interval: ", what});
+    else begin
+      cover_hit("CFR changed while the hold was released");
+      cover_hit({"CFR change inside the released interval: ", what});
+    end
 
     // the first change is the one the case asks for
     case (what)
