@@ -86,8 +86,8 @@ module vl_fsc #(
   localparam [FSC_AGE_W-1:0] FSC_AGE_DECIDE = FSC_DECIDE_AGE[FSC_AGE_W-1:0];
   localparam [FSC_AGE_W-1:0] FSC_AGE_APPLY = FSC_APPLY_WAIT[FSC_AGE_W-1:0];
 
-  localparam [1:0] FSC_WGT_COMMIT = 2'd0;
-  localparam [1:0] FSC_WGT_STEP = 2'd1;
+  localparam FSC_WGT_COMMIT = 1'b0;
+  localparam FSC_WGT_STEP = 1'b1;
 
   localparam [2:0] FSC_IDLE = 3'd0;
   localparam [2:0] FSC_WEIGHT = 3'd1;
@@ -103,7 +103,7 @@ module vl_fsc #(
   reg                                 fsc_commit_wait;
   reg                                 fsc_syn_start;
   reg                                 fsc_wgt_start;
-  reg  [                         1:0] fsc_wgt_mode;
+  reg                                 fsc_wgt_mode;
 
   wire                                fsc_job_start_commit;
   wire                                fsc_job_start_update;

@@ -9,7 +9,7 @@ module vl_fsc_weight #(
 
     // job
     input  wire       wgt_start,
-    input  wire [1:0] wgt_mode,
+    input  wire       wgt_mode,
     output reg        wgt_done,
 
     // carrier sets
@@ -48,8 +48,7 @@ module vl_fsc_weight #(
   localparam integer WGT_FLOOR_LOG2 = VL_FSC_STEP_W + 1;
   localparam [VL_FSC_VALUE_W-1:0] WGT_FLOOR = 1 << WGT_FLOOR_LOG2;
 
-  localparam [1:0] WGT_MODE_COMMIT = 2'd0;
-  localparam [1:0] WGT_MODE_STEP = 2'd1;
+  localparam WGT_MODE_COMMIT = 1'b0;
 
   localparam [2:0] WGT_IDLE = 3'd0;
   localparam [2:0] WGT_BSUM = 3'd1;
@@ -219,14 +218,7 @@ module vl_fsc_weight #(
             wgt_den         <= {WGT_SUM_W{1'b0}};
             wgt_factor_down <= WGT_UNITY - {1'b0, wgt_step};
             wgt_factor_up   <= WGT_UNITY + {1'b0, wgt_step};
-            case (wgt_mode)
-              WGT_MODE_COMMIT: wgt_state <= WGT_BSUM;
-              WGT_MODE_STEP:   wgt_state <= WGT_SCALE;
-              default: begin
-                wgt_weight <= fsc_weight;
-                wgt_done   <= 1'b1;
-              end
-            endcase
+            wgt_state       <= (wgt_mode == WGT_MODE_COMMIT) ? WGT_BSUM : WGT_SCALE;
           end
         end
 
