@@ -158,17 +158,18 @@ xstart: gate-netlist
 # ----------------------------------------------------------------------------
 # Each run is UNIT-SIZE. A reduced size lists its parameters in
 # PNR_PARAMS_UNIT-SIZE as NAME=VALUE words. Every run is attempted before the
-# report gives the verdict.
-PNR_RUNS ?= vl_reg-default vl_seq-default vl_pk-default vl_cpg-default \
-            vl_act-default vl_nwt-default vl_cap-default vl_fsc-default
-PNR_DIRS  = $(addprefix $(BUILD)/pnr/,$(PNR_RUNS))
+# report gives the verdict. PNR_PARALLEL runs start side by side, each with
+# JOBS threads.
+PNR_RUNS     ?= vl_cap-default vl_nwt-default vl_fsc-default vl_act-default \
+                vl_cpg-default vl_reg-default vl_seq-default vl_pk-default
+PNR_PARALLEL ?= 1
+PNR_DIRS      = $(addprefix $(BUILD)/pnr/,$(PNR_RUNS))
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@status=0; \
-	for run in $(PNR_RUNS); do \
-	  $(MAKE) --no-print-directory pnr-$$run || status=1; \
-	done; \
+	printf '%s\n' $(PNR_RUNS) | \
+	  xargs -P $(PNR_PARALLEL) -I {} $(MAKE) --no-print-directory pnr-{} || status=1; \
 	$(PYTHON) scripts/pnr_report.py $(PNR_DIRS) || status=1; \
 	exit $$status
 
