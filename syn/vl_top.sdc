@@ -9,6 +9,13 @@ create_clock -name clk -period 2083 [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # ----------------------------------------------------------------------------
+# Design rules
+# ----------------------------------------------------------------------------
+# Operand registers of the 16x16 products each feed a multiplier array, so
+# synthesis buffers any net past 16 loads rather than leaving it to layout.
+set_max_fanout 16 [current_design]
+
+# ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------
 set data_inputs [list s_axis_tvalid s_axis_tdata* adc_valid adc_i* adc_q* \
