@@ -42,7 +42,11 @@ read_sdc $sdc_file
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
-synthesize -goal speed
+# The netlist is built for 1,750 ps, 16 % inside the clock. At the clock
+# itself the products are sized to the layout estimate, which buffers every
+# wide net, and then miss by up to 284 ps before repair. Every report below is
+# still timed against the SDC clock of 2,083 ps.
+synthesize -goal speed -period 1750
 
 # ----------------------------------------------------------------------------
 # Reports
