@@ -107,6 +107,10 @@ def main():
         if unknown:
             sys.exit(f"not in the proof list: {' '.join(sorted(unknown))}")
         proofs = [proof for proof in proofs if proof[0] in args.only]
+    if not proofs:
+        print(f"no proofs in {args.list}")
+        print("0 passed, 1 failed")
+        return 1
     out_dir = (ROOT / args.out).resolve()
     out_dir.mkdir(parents=True, exist_ok=True)
 
