@@ -238,7 +238,7 @@ def prove(arguments):
         os.makedirs(root)
         module = os.path.splitext(os.path.basename(row["file"]))[0]
         shutil.copy(row["file"], os.path.join(root, "gold.v"))
-        os.makedirs(os.path.join(root, "rtl", "units"))
+        os.makedirs(os.path.dirname(os.path.join(root, row["file"])), exist_ok=True)
         shutil.copy(row["file"], os.path.join(root, row["file"]))
         if not apply_row(row, root):
             print(f"{identifier} GONE line no longer holds the old text")
