@@ -11,6 +11,7 @@ MODEL_F := rtl/vl_models.f
 MODEL_FILES := $(shell cat $(MODEL_F))
 TB_F    := dv/tb.f
 TESTS   := dv/cases/tests.txt
+ONLY    ?=
 UNIT_TESTS := vl_nwt_tb vl_fsc_meas_tb vl_fsc_ctl_tb
 
 include tools/tools.mk
@@ -51,7 +52,7 @@ test-header:
 	$(PYTHON) dv/check_header.py
 
 test-sim:
-	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/sim -j $(JOBS) \
+	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/sim -j $(JOBS) $(if $(ONLY),--only $(ONLY)) \
 	    --sim '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	    --sim-define '$(SIM_DEFINE)'
 
