@@ -22,6 +22,7 @@ prep -top fv_fsc
 [files]
 rtl/include/vl_defs.vh
 rtl/include/vl_regmap.vh
+rtl/include/vl_fsc_ctl_defs.vh
 rtl/common/vl_fp_lzc.v
 rtl/common/vl_fp_add.v
 rtl/common/vl_fp_mul.v
@@ -35,6 +36,8 @@ rtl/units/vl_fsc_synth.v
 rtl/units/vl_fsc_weight.v
 rtl/units/vl_fsc_meas.v
 rtl/units/vl_fsc_window.v
+rtl/units/vl_fsc_ctl_issue.v
+rtl/units/vl_fsc_ctl_fp.v
 rtl/units/vl_fsc_ctl.v
 rtl/units/vl_fsc.v
 dv/formal/fv_fsc.sv
@@ -54,6 +57,8 @@ vl_fsc_synth.v
 vl_fsc_weight.v
 vl_fsc_meas.v
 vl_fsc_window.v
+vl_fsc_ctl_issue.v
+vl_fsc_ctl_fp.v
 vl_fsc_ctl.v
 vl_fsc.v
 fv_fsc.sv

@@ -35,130 +35,17 @@ module vl_fsc_ctl #(
 );
 
   `include "vl_defs.vh"
+  `include "vl_fsc_ctl_defs.vh"
 
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam integer CTL_FP_W = VL_FP_W;
-  localparam integer CTL_FRAC_W = 23;
-  localparam integer CTL_EXP_W = 8;
-  localparam integer CTL_MAG_W = CTL_FP_W - 1;
-  localparam integer CTL_ACC_W = VL_FSC_ACC_W;
-  localparam integer CTL_HALF_W = 16;  // one Q0.16 field of SHARE
-  localparam integer CTL_IDX_W = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
   localparam integer CTL_CNT_W = CTL_IDX_W + 1;
-  localparam integer CTL_PART_W = 2;
-  localparam integer CTL_SHIFT_W = 4;
-  localparam integer CTL_KEEP_W = CTL_EXP_W + CTL_HALF_W - 1;  // exponent and top fraction
 
   localparam [CTL_CNT_W-1:0] CTL_CARRIERS = NUM_CARRIERS[CTL_CNT_W-1:0];
   localparam [CTL_CNT_W-1:0] CTL_CNT_ZERO = {CTL_CNT_W{1'b0}};
   localparam [CTL_CNT_W-1:0] CTL_CNT_ONE = 1;
   localparam [CTL_IDX_W-1:0] CTL_IDX_ZERO = {CTL_IDX_W{1'b0}};
-  localparam [CTL_PART_W-1:0] CTL_PART_ZERO = 2'd0;
-  localparam [CTL_PART_W-1:0] CTL_PART_ONE = 2'd1;
-  localparam [CTL_PART_W-1:0] CTL_PART_TWO = 2'd2;
-  localparam [CTL_PART_W-1:0] CTL_PART_THREE = 2'd3;
-  localparam [CTL_FP_W-1:0] CTL_FP_ZERO = {CTL_FP_W{1'b0}};
-  localparam [CTL_EXP_W-1:0] CTL_EXP_ZERO = {CTL_EXP_W{1'b0}};
-  localparam [CTL_HALF_W-1:0] CTL_HALF_ZERO = {CTL_HALF_W{1'b0}};
-  localparam [CTL_HALF_W-1:0] CTL_HALF_FULL = {CTL_HALF_W{1'b1}};
-
-  // ---------------------------------------------------------------------------
-  // Exponent offsets
-  // ---------------------------------------------------------------------------
-  // Every power-of-two scale here is applied to the exponent field. The
-  // operands are zero or lie between 2^-16 and 2^55, so the scaled value
-  // stays normal and equals the binary32 product bit for bit.
-  localparam [CTL_EXP_W-1:0] CTL_DEC_TOP = VL_FSC_DEC_MAX[CTL_EXP_W-1:0];  // 2^(7-k)
-  localparam [CTL_EXP_W-1:0] CTL_BUDGET_SCALE = -8'sd16;  // Q0.16 to value, budget and guard
-  localparam [CTL_EXP_W-1:0] CTL_FLOOR_SCALE = 8'd8;  // 2^(FRAME_LOG2 + 8)
-
-  // SHARE fields: exponents 111 to 126 give 1 to 0xFFFF. The top 16
-  // significand bits shifted right by 126 - e give the truncated field.
-  localparam [CTL_EXP_W-1:0] CTL_EXP_ONE = 8'd127;
-  localparam [CTL_EXP_W-1:0] CTL_EXP_LSB = 8'd111;
-  localparam [CTL_SHIFT_W-1:0] CTL_SHIFT_BASE = 4'd14;  // 126 mod 16
-
-  // ---------------------------------------------------------------------------
-  // States and operations
-  // ---------------------------------------------------------------------------
-  localparam integer CTL_ST_W = 4;
-  localparam [CTL_ST_W-1:0] ST_IDLE = 4'd0;
-  localparam [CTL_ST_W-1:0] ST_CONVERT = 4'd1;  // S, N, b and the floor
-  localparam [CTL_ST_W-1:0] ST_WINDOW = 4'd2;  // Sw and Nw
-  localparam [CTL_ST_W-1:0] ST_FRACTION = 4'd3;  // r and l
-  localparam [CTL_ST_W-1:0] ST_SCALE = 4'd4;  // N = N*Kc, Q = S*b, same for the window
-  localparam [CTL_ST_W-1:0] ST_ALLOW = 4'd5;  // Q = Q*b, Qw = Qw*b
-  localparam [CTL_ST_W-1:0] ST_LEVEL = 4'd6;  // R = Qw*r, L = Qw*l, same for the frame
-  localparam [CTL_ST_W-1:0] ST_JUDGE = 4'd7;  // silent, over R, margin
-  localparam [CTL_ST_W-1:0] ST_SUM = 4'd8;  // SQ and SN
-  localparam [CTL_ST_W-1:0] ST_INVERT = 4'd9;  // 1/N and 1/SN
-  localparam [CTL_ST_W-1:0] ST_PRODUCT = 4'd10;  // share tests and ratios
-  localparam [CTL_ST_W-1:0] ST_ROOT = 4'd11;  // sqrt(N/S)
-  localparam [CTL_ST_W-1:0] ST_FINISH = 4'd12;
-
-  localparam integer CVT_OP_W = 3;
-  localparam [CVT_OP_W-1:0] CVT_SIG = 3'd0;
-  localparam [CVT_OP_W-1:0] CVT_NOISE = 3'd1;
-  localparam [CVT_OP_W-1:0] CVT_BUDGET = 3'd2;
-  localparam [CVT_OP_W-1:0] CVT_FLOOR = 3'd3;
-  localparam [CVT_OP_W-1:0] CVT_RAISE = 3'd4;
-  localparam [CVT_OP_W-1:0] CVT_LOWER = 3'd5;
-  localparam [CVT_OP_W-1:0] CVT_SIG_WIN = 3'd6;
-  localparam [CVT_OP_W-1:0] CVT_NOISE_WIN = 3'd7;
-
-  localparam integer MUL_OP_W = 4;
-  localparam [MUL_OP_W-1:0] MUL_NOISE = 4'd0;  // N*Kc
-  localparam [MUL_OP_W-1:0] MUL_PART = 4'd1;  // S*b
-  localparam [MUL_OP_W-1:0] MUL_ALLOW = 4'd2;  // (S*b)*b
-  localparam [MUL_OP_W-1:0] MUL_LEFT = 4'd3;  // N*SQ
-  localparam [MUL_OP_W-1:0] MUL_RIGHT = 4'd4;  // SN*Q
-  localparam [MUL_OP_W-1:0] MUL_SHARE = 4'd5;  // N*(1/SN)
-  localparam [MUL_OP_W-1:0] MUL_RATIO = 4'd6;  // S*(1/N)
-  localparam [MUL_OP_W-1:0] MUL_RAISE = 4'd7;  // Qw*r
-  localparam [MUL_OP_W-1:0] MUL_LOWER = 4'd8;  // Qw*l
-  localparam [MUL_OP_W-1:0] MUL_NOISE_WIN = 4'd9;  // Nw*Kc
-  localparam [MUL_OP_W-1:0] MUL_PART_WIN = 4'd10;  // Sw*b
-  localparam [MUL_OP_W-1:0] MUL_ALLOW_WIN = 4'd11;  // (Sw*b)*b
-  localparam [MUL_OP_W-1:0] MUL_RAISE_FRAME = 4'd12;  // Q*r
-  localparam [MUL_OP_W-1:0] MUL_LOWER_FRAME = 4'd13;  // Q*l
-
-  localparam ADD_ALLOW = 1'b0;
-  localparam ADD_NOISE = 1'b1;
-  localparam RECIP_NOISE = 1'b0;
-  localparam RECIP_SUM = 1'b1;
-
-  localparam integer CVT_PIPE = VL_FP_CVT_LAT + 1;  // operand register first
-  localparam integer CVT_TAG_W = 1 + CVT_OP_W + CTL_IDX_W + CTL_EXP_W;
-  localparam integer MUL_TAG_W = 1 + MUL_OP_W + CTL_IDX_W;
-  localparam integer ADD_TAG_W = 2;
-  localparam integer RECIP_TAG_W = 2 + CTL_IDX_W;
-  localparam integer RSQRT_TAG_W = 1 + CTL_IDX_W;
-
-  // ---------------------------------------------------------------------------
-  // Carrier views of the flat ports
-  // ---------------------------------------------------------------------------
-  wire [ CTL_ACC_W-1:0] ctl_acc_x [0:NUM_CARRIERS-1];
-  wire [ CTL_ACC_W-1:0] ctl_acc_r [0:NUM_CARRIERS-1];
-  wire [VL_CLASS_W-1:0] ctl_class [0:NUM_CARRIERS-1];
-  wire [ CTL_ACC_W-1:0] ctl_budget[0:NUM_CARRIERS-1];
-  wire [ CTL_ACC_W-1:0] ctl_win_x [0:NUM_CARRIERS-1];
-  wire [ CTL_ACC_W-1:0] ctl_win_r [0:NUM_CARRIERS-1];
-
-  genvar carrier;
-  generate
-    for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin : g_view
-      assign ctl_acc_x[carrier] = meas_acc_x[carrier*CTL_ACC_W+:CTL_ACC_W];
-      assign ctl_acc_r[carrier] = meas_acc_r[carrier*CTL_ACC_W+:CTL_ACC_W];
-      assign ctl_class[carrier] = meas_class[carrier*VL_CLASS_W+:VL_CLASS_W];
-      assign ctl_win_x[carrier] = win_acc_x[carrier*CTL_ACC_W+:CTL_ACC_W];
-      assign ctl_win_r[carrier] = win_acc_r[carrier*CTL_ACC_W+:CTL_ACC_W];
-      assign ctl_budget[carrier] = {
-        {(CTL_ACC_W - VL_BUDGET_W) {1'b0}}, reg_act_budget[carrier*VL_BUDGET_W+:VL_BUDGET_W]
-      };
-    end
-  endgenerate
 
   // ---------------------------------------------------------------------------
   // Sequencer state
@@ -235,233 +122,77 @@ module vl_fsc_ctl #(
   wire [   CTL_MAG_W-1:0] ctl_lower_frame_pick = ctl_lower_frame[ctl_pick];
   wire [    CTL_FP_W-1:0] ctl_noise_win_pick = ctl_noise_win[ctl_pick];
   wire [    CTL_FP_W-1:0] ctl_allow_win_pick = ctl_allow_win[ctl_pick];
-  wire [    CTL_FP_W-1:0] ctl_corr_pick;
-  wire [   CTL_EXP_W-1:0] ctl_dec_pick;
   wire                    ctl_working;
 
-  assign ctl_dec_pick = CTL_DEC_TOP - {{(CTL_EXP_W - VL_CLASS_W) {1'b0}}, ctl_class[ctl_pick]};
-  assign ctl_working  = !ctl_issued & !ctl_stall;
+  assign ctl_working = !ctl_issued & !ctl_stall;
 
-  vl_fsc_corr_rom u_corr_rom (
-      .rom_class(ctl_class[ctl_pick]),
-      .rom_data (ctl_corr_pick)
+  wire                 cvt_issue;
+  wire [CTL_ACC_W-1:0] cvt_int;
+  wire [ CVT_OP_W-1:0] cvt_op;
+  wire [CTL_EXP_W-1:0] cvt_scale;
+  wire                 mul_issue;
+  wire [ MUL_OP_W-1:0] mul_op;
+  wire [ CTL_FP_W-1:0] mul_a;
+  wire [ CTL_FP_W-1:0] mul_b;
+  wire                 add_issue;
+  wire                 add_op;
+  wire [ CTL_FP_W-1:0] add_a;
+  wire [ CTL_FP_W-1:0] add_b;
+  wire                 recip_issue;
+  wire                 recip_op;
+  wire [ CTL_FP_W-1:0] recip_a;
+  wire                 rsqrt_issue;
+  wire                 judge_issue;
+
+  vl_fsc_ctl_issue #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .INDEX_W     (CTL_IDX_W)
+  ) u_issue (
+      .meas_acc_x        (meas_acc_x),
+      .meas_acc_r        (meas_acc_r),
+      .meas_class        (meas_class),
+      .meas_log2         (meas_log2),
+      .reg_act_budget    (reg_act_budget),
+      .reg_signal_floor  (reg_signal_floor),
+      .reg_fsc_guard     (reg_fsc_guard),
+      .win_acc_x         (win_acc_x),
+      .win_acc_r         (win_acc_r),
+      .ctl_state         (ctl_state),
+      .ctl_part          (ctl_part),
+      .ctl_pick          (ctl_pick),
+      .ctl_working       (ctl_working),
+      .ctl_first         (ctl_first),
+      .ctl_live_pick     (ctl_live_next[ctl_pick]),
+      .ctl_sig_pick      (ctl_sig_pick),
+      .ctl_noise_pick    (ctl_noise_pick),
+      .ctl_allow_pick    (ctl_allow_pick),
+      .ctl_aux_pick      (ctl_aux_pick),
+      .ctl_noise_win_pick(ctl_noise_win_pick),
+      .ctl_allow_win_pick(ctl_allow_win_pick),
+      .ctl_raise_frac    (ctl_raise_frac),
+      .ctl_lower_frac    (ctl_lower_frac),
+      .ctl_sum_allow     (ctl_sum_allow),
+      .ctl_sum_noise     (ctl_sum_noise),
+      .ctl_sum_recip     (ctl_sum_recip),
+      .cvt_issue         (cvt_issue),
+      .cvt_int           (cvt_int),
+      .cvt_op            (cvt_op),
+      .cvt_scale         (cvt_scale),
+      .mul_issue         (mul_issue),
+      .mul_op            (mul_op),
+      .mul_a             (mul_a),
+      .mul_b             (mul_b),
+      .add_issue         (add_issue),
+      .add_op            (add_op),
+      .add_a             (add_a),
+      .add_b             (add_b),
+      .recip_issue       (recip_issue),
+      .recip_op          (recip_op),
+      .recip_a           (recip_a),
+      .rsqrt_issue       (rsqrt_issue),
+      .judge_issue       (judge_issue)
   );
 
-  reg                 cvt_issue;
-  reg [CTL_ACC_W-1:0] cvt_int;
-  reg [ CVT_OP_W-1:0] cvt_op;
-  reg [CTL_EXP_W-1:0] cvt_scale;
-  reg                 mul_issue;
-  reg [ MUL_OP_W-1:0] mul_op;
-  reg [ CTL_FP_W-1:0] mul_a;
-  reg [ CTL_FP_W-1:0] mul_b;
-  reg                 add_issue;
-  reg                 add_op;
-  reg [ CTL_FP_W-1:0] add_a;
-  reg [ CTL_FP_W-1:0] add_b;
-  reg                 recip_issue;
-  reg                 recip_op;
-  reg [ CTL_FP_W-1:0] recip_a;
-  reg                 rsqrt_issue;
-  reg                 judge_issue;
-
-  always @(*) begin
-    cvt_issue   = 1'b0;
-    cvt_int     = {CTL_ACC_W{1'b0}};
-    cvt_op      = CVT_SIG;
-    cvt_scale   = CTL_EXP_ZERO;
-    mul_issue   = 1'b0;
-    mul_op      = MUL_NOISE;
-    mul_a       = CTL_FP_ZERO;
-    mul_b       = CTL_FP_ZERO;
-    add_issue   = 1'b0;
-    add_op      = ADD_ALLOW;
-    add_a       = CTL_FP_ZERO;
-    add_b       = CTL_FP_ZERO;
-    recip_issue = 1'b0;
-    recip_op    = RECIP_NOISE;
-    recip_a     = CTL_FP_ZERO;
-    rsqrt_issue = 1'b0;
-    judge_issue = 1'b0;
-
-    case (ctl_state)
-      ST_CONVERT: begin
-        cvt_issue = ctl_working & ((ctl_part != CTL_PART_THREE) | ctl_first);
-        case (ctl_part)
-          CTL_PART_ZERO: begin
-            cvt_op    = CVT_SIG;
-            cvt_int   = ctl_acc_x[ctl_pick];
-            cvt_scale = ctl_dec_pick;
-          end
-          CTL_PART_ONE: begin
-            cvt_op    = CVT_NOISE;
-            cvt_int   = ctl_acc_r[ctl_pick];
-            cvt_scale = ctl_dec_pick;
-          end
-          CTL_PART_TWO: begin
-            cvt_op    = CVT_BUDGET;
-            cvt_int   = ctl_budget[ctl_pick];
-            cvt_scale = CTL_BUDGET_SCALE;
-          end
-          default: begin
-            cvt_op    = CVT_FLOOR;
-            cvt_int   = {{(CTL_ACC_W - VL_BUDGET_W) {1'b0}}, reg_signal_floor};
-            cvt_scale = {{(CTL_EXP_W - 5) {1'b0}}, meas_log2} + CTL_FLOOR_SCALE;
-          end
-        endcase
-      end
-
-      ST_WINDOW: begin
-        cvt_issue = ctl_working;
-        cvt_scale = ctl_dec_pick;
-        if (ctl_part == CTL_PART_ZERO) begin
-          cvt_op  = CVT_SIG_WIN;
-          cvt_int = ctl_win_x[ctl_pick];
-        end else begin
-          cvt_op  = CVT_NOISE_WIN;
-          cvt_int = ctl_win_r[ctl_pick];
-        end
-      end
-
-      ST_FRACTION: begin
-        cvt_issue = ctl_working & ctl_first;
-        cvt_scale = CTL_BUDGET_SCALE;
-        if (ctl_part == CTL_PART_ZERO) begin
-          cvt_op  = CVT_RAISE;
-          cvt_int = {{(CTL_ACC_W - VL_BUDGET_W) {1'b0}}, reg_fsc_guard[VL_BUDGET_W-1:0]};
-        end else begin
-          cvt_op  = CVT_LOWER;
-          cvt_int = {{(CTL_ACC_W - VL_BUDGET_W) {1'b0}}, reg_fsc_guard[VL_BUDGET_W+:VL_BUDGET_W]};
-        end
-      end
-
-      ST_SCALE: begin
-        mul_issue = ctl_working;
-        case (ctl_part)
-          CTL_PART_ZERO: begin
-            mul_op = MUL_NOISE;
-            mul_a  = ctl_noise_pick;
-            mul_b  = ctl_corr_pick;
-          end
-          CTL_PART_ONE: begin
-            mul_op = MUL_PART;
-            mul_a  = ctl_sig_pick;
-            mul_b  = ctl_aux_pick;
-          end
-          CTL_PART_TWO: begin
-            mul_op = MUL_NOISE_WIN;
-            mul_a  = ctl_noise_win_pick;
-            mul_b  = ctl_corr_pick;
-          end
-          default: begin
-            mul_op = MUL_PART_WIN;
-            mul_a  = ctl_allow_win_pick;
-            mul_b  = ctl_aux_pick;
-          end
-        endcase
-      end
-
-      ST_ALLOW: begin
-        mul_issue = ctl_working;
-        mul_b     = ctl_aux_pick;
-        if (ctl_part == CTL_PART_ZERO) begin
-          mul_op = MUL_ALLOW;
-          mul_a  = ctl_allow_pick;
-        end else begin
-          mul_op = MUL_ALLOW_WIN;
-          mul_a  = ctl_allow_win_pick;
-        end
-      end
-
-      ST_LEVEL: begin
-        mul_issue = ctl_working;
-        case (ctl_part)
-          CTL_PART_ZERO: begin
-            mul_op = MUL_RAISE;
-            mul_a  = ctl_allow_win_pick;
-            mul_b  = ctl_raise_frac;
-          end
-          CTL_PART_ONE: begin
-            mul_op = MUL_LOWER;
-            mul_a  = ctl_allow_win_pick;
-            mul_b  = ctl_lower_frac;
-          end
-          CTL_PART_TWO: begin
-            mul_op = MUL_RAISE_FRAME;
-            mul_a  = ctl_allow_pick;
-            mul_b  = ctl_raise_frac;
-          end
-          default: begin
-            mul_op = MUL_LOWER_FRAME;
-            mul_a  = ctl_allow_pick;
-            mul_b  = ctl_lower_frac;
-          end
-        endcase
-      end
-
-      ST_JUDGE: begin
-        judge_issue = ctl_working;
-      end
-
-      ST_SUM: begin
-        add_issue = ctl_working & ctl_live_next[ctl_pick];
-        if (ctl_part == CTL_PART_ZERO) begin
-          add_op = ADD_ALLOW;
-          add_a  = ctl_sum_allow;
-          add_b  = ctl_allow_pick;
-        end else begin
-          add_op = ADD_NOISE;
-          add_a  = ctl_sum_noise;
-          add_b  = ctl_noise_pick;
-        end
-      end
-
-      ST_INVERT: begin
-        if (ctl_part == CTL_PART_ZERO) begin
-          recip_issue = ctl_working;
-          recip_op    = RECIP_NOISE;
-          recip_a     = ctl_noise_pick;
-        end else begin
-          recip_issue = ctl_working & ctl_first;
-          recip_op    = RECIP_SUM;
-          recip_a     = ctl_sum_noise;
-        end
-      end
-
-      ST_PRODUCT: begin
-        mul_issue = ctl_working;
-        case (ctl_part)
-          CTL_PART_ZERO: begin
-            mul_op = MUL_LEFT;
-            mul_a  = ctl_noise_pick;
-            mul_b  = ctl_sum_allow;
-          end
-          CTL_PART_ONE: begin
-            mul_op = MUL_RIGHT;
-            mul_a  = ctl_sum_noise;
-            mul_b  = ctl_allow_pick;
-          end
-          CTL_PART_TWO: begin
-            mul_op = MUL_SHARE;
-            mul_a  = ctl_noise_pick;
-            mul_b  = ctl_sum_recip;
-          end
-          default: begin
-            mul_op = MUL_RATIO;
-            mul_a  = ctl_sig_pick;
-            mul_b  = ctl_aux_pick;
-          end
-        endcase
-      end
-
-      ST_ROOT: begin
-        rsqrt_issue = ctl_working;
-      end
-
-      default: begin
-      end
-    endcase
-  end
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -523,145 +254,79 @@ module vl_fsc_ctl #(
   end
 
   // ---------------------------------------------------------------------------
-  // Converter
+  // Binary32 pipelines
   // ---------------------------------------------------------------------------
-  wire [ CTL_FP_W-1:0] cvt_y;
-  reg  [CVT_TAG_W-1:0] cvt_tag        [0:CVT_PIPE-1];
-  wire                 cvt_valid;
-  wire [ CVT_OP_W-1:0] cvt_done_op;
-  wire [CTL_IDX_W-1:0] cvt_done_idx;
-  wire [CTL_EXP_W-1:0] cvt_done_scale;
-  wire [ CTL_FP_W-1:0] cvt_scaled;
+  wire                  cvt_valid;
+  wire [  CVT_OP_W-1:0] cvt_done_op;
+  wire [ CTL_IDX_W-1:0] cvt_done_idx;
+  wire [  CTL_FP_W-1:0] cvt_scaled;
+  wire                  mul_valid;
+  wire [  MUL_OP_W-1:0] mul_done_op;
+  wire [ CTL_IDX_W-1:0] mul_done_idx;
+  wire [  CTL_FP_W-1:0] mul_y;
+  wire                  add_valid;
+  wire                  add_done_op;
+  wire [  CTL_FP_W-1:0] add_y;
+  wire                  recip_valid;
+  wire                  recip_done_op;
+  wire [ CTL_IDX_W-1:0] recip_done_idx;
+  wire [  CTL_FP_W-1:0] recip_y;
+  wire                  trunc_valid_s1;
+  wire                  trunc_evm_s1;
+  wire [ CTL_IDX_W-1:0] trunc_idx_s1;
+  wire [CTL_HALF_W-1:0] trunc_field;
+  wire                  add_busy;
+  wire                  fp_busy;
 
-  // The converter negates its input before the first register, so the
-  // operand mux gets a register of its own ahead of it.
-  reg  [CTL_ACC_W-1:0] cvt_int_s0;
-
-  always @(posedge clk) begin
-    cvt_int_s0 <= cvt_int;
-  end
-
-  vl_fp_from_int u_cvt (
-      .clk   (clk),
-      .fp_int(cvt_int_s0),
-      .fp_y  (cvt_y)
+  vl_fsc_ctl_fp #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .INDEX_W     (CTL_IDX_W)
+  ) u_fp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .meas_done     (meas_done),
+      .ctl_pick      (ctl_pick),
+      .cvt_issue     (cvt_issue),
+      .cvt_int       (cvt_int),
+      .cvt_op        (cvt_op),
+      .cvt_scale     (cvt_scale),
+      .mul_issue     (mul_issue),
+      .mul_op        (mul_op),
+      .mul_a         (mul_a),
+      .mul_b         (mul_b),
+      .add_issue     (add_issue),
+      .add_op        (add_op),
+      .add_a         (add_a),
+      .add_b         (add_b),
+      .recip_issue   (recip_issue),
+      .recip_op      (recip_op),
+      .recip_a       (recip_a),
+      .rsqrt_issue   (rsqrt_issue),
+      .rsqrt_a       (ctl_aux_pick),
+      .ctl_quiet     (ctl_quiet),
+      .cvt_valid     (cvt_valid),
+      .cvt_done_op   (cvt_done_op),
+      .cvt_done_idx  (cvt_done_idx),
+      .cvt_scaled    (cvt_scaled),
+      .mul_valid     (mul_valid),
+      .mul_done_op   (mul_done_op),
+      .mul_done_idx  (mul_done_idx),
+      .mul_y         (mul_y),
+      .add_valid     (add_valid),
+      .add_done_op   (add_done_op),
+      .add_y         (add_y),
+      .recip_valid   (recip_valid),
+      .recip_done_op (recip_done_op),
+      .recip_done_idx(recip_done_idx),
+      .recip_y       (recip_y),
+      .trunc_valid_s1(trunc_valid_s1),
+      .trunc_evm_s1  (trunc_evm_s1),
+      .trunc_idx_s1  (trunc_idx_s1),
+      .trunc_field   (trunc_field),
+      .add_busy      (add_busy),
+      .fp_busy       (fp_busy)
   );
 
-  assign {cvt_valid, cvt_done_op, cvt_done_idx, cvt_done_scale} = cvt_tag[CVT_PIPE-1];
-  assign cvt_scaled = (cvt_y[CTL_FRAC_W+:CTL_EXP_W] == CTL_EXP_ZERO) ? CTL_FP_ZERO :
-      {cvt_y[CTL_MAG_W], cvt_y[CTL_FRAC_W+:CTL_EXP_W] + cvt_done_scale, cvt_y[CTL_FRAC_W-1:0]};
-
-  // ---------------------------------------------------------------------------
-  // Multiplier
-  // ---------------------------------------------------------------------------
-  wire [ CTL_FP_W-1:0] mul_y;
-  reg  [MUL_TAG_W-1:0] mul_tag      [0:VL_FP_MUL_LAT-1];
-  wire                 mul_valid;
-  wire [ MUL_OP_W-1:0] mul_done_op;
-  wire [CTL_IDX_W-1:0] mul_done_idx;
-
-  vl_fp_mul u_mul (
-      .clk (clk),
-      .fp_a(mul_a),
-      .fp_b(mul_b),
-      .fp_y(mul_y)
-  );
-
-  assign {mul_valid, mul_done_op, mul_done_idx} = mul_tag[VL_FP_MUL_LAT-1];
-
-  // ---------------------------------------------------------------------------
-  // Adder
-  // ---------------------------------------------------------------------------
-  wire [ CTL_FP_W-1:0] add_y;
-  reg  [ADD_TAG_W-1:0] add_tag     [0:VL_FP_ADD_LAT-1];
-  wire                 add_valid;
-  wire                 add_done_op;
-
-  vl_fp_add u_add (
-      .clk   (clk),
-      .fp_a  (add_a),
-      .fp_b  (add_b),
-      .fp_sub(1'b0),
-      .fp_y  (add_y)
-  );
-
-  assign {add_valid, add_done_op} = add_tag[VL_FP_ADD_LAT-1];
-
-  // ---------------------------------------------------------------------------
-  // Reciprocal and reciprocal square root
-  // ---------------------------------------------------------------------------
-  wire [   CTL_FP_W-1:0] recip_y;
-  reg  [RECIP_TAG_W-1:0] recip_tag      [0:VL_FP_RECIP_LAT-1];
-  wire                   recip_valid;
-  wire                   recip_done_op;
-  wire [  CTL_IDX_W-1:0] recip_done_idx;
-
-  vl_fp_recip u_recip (
-      .clk (clk),
-      .fp_a(recip_a),
-      .fp_y(recip_y)
-  );
-
-  assign {recip_valid, recip_done_op, recip_done_idx} = recip_tag[VL_FP_RECIP_LAT-1];
-
-  wire [   CTL_FP_W-1:0] rsqrt_y;
-  reg  [RSQRT_TAG_W-1:0] rsqrt_tag      [0:VL_FP_RSQRT_LAT-1];
-  wire                   rsqrt_valid;
-  wire [  CTL_IDX_W-1:0] rsqrt_done_idx;
-
-  vl_fp_rsqrt u_rsqrt (
-      .clk (clk),
-      .fp_a(ctl_aux_pick),
-      .fp_y(rsqrt_y)
-  );
-
-  assign {rsqrt_valid, rsqrt_done_idx} = rsqrt_tag[VL_FP_RSQRT_LAT-1];
-
-  // ---------------------------------------------------------------------------
-  // Tag lines
-  // ---------------------------------------------------------------------------
-  integer stage;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (stage = 0; stage < CVT_PIPE; stage = stage + 1) begin
-        cvt_tag[stage] <= {CVT_TAG_W{1'b0}};
-      end
-      for (stage = 0; stage < VL_FP_MUL_LAT; stage = stage + 1) begin
-        mul_tag[stage] <= {MUL_TAG_W{1'b0}};
-      end
-      for (stage = 0; stage < VL_FP_ADD_LAT; stage = stage + 1) begin
-        add_tag[stage] <= {ADD_TAG_W{1'b0}};
-      end
-      for (stage = 0; stage < VL_FP_RECIP_LAT; stage = stage + 1) begin
-        recip_tag[stage] <= {RECIP_TAG_W{1'b0}};
-      end
-      for (stage = 0; stage < VL_FP_RSQRT_LAT; stage = stage + 1) begin
-        rsqrt_tag[stage] <= {RSQRT_TAG_W{1'b0}};
-      end
-    end else begin
-      cvt_tag[0]   <= {cvt_issue & !meas_done, cvt_op, ctl_pick, cvt_scale};
-      mul_tag[0]   <= {mul_issue & !meas_done, mul_op, ctl_pick};
-      add_tag[0]   <= {add_issue & !meas_done, add_op};
-      recip_tag[0] <= {recip_issue & !meas_done, recip_op, ctl_pick};
-      rsqrt_tag[0] <= {rsqrt_issue & !meas_done, ctl_pick};
-      for (stage = 1; stage < CVT_PIPE; stage = stage + 1) begin
-        cvt_tag[stage] <= meas_done ? {CVT_TAG_W{1'b0}} : cvt_tag[stage-1];
-      end
-      for (stage = 1; stage < VL_FP_MUL_LAT; stage = stage + 1) begin
-        mul_tag[stage] <= meas_done ? {MUL_TAG_W{1'b0}} : mul_tag[stage-1];
-      end
-      for (stage = 1; stage < VL_FP_ADD_LAT; stage = stage + 1) begin
-        add_tag[stage] <= meas_done ? {ADD_TAG_W{1'b0}} : add_tag[stage-1];
-      end
-      for (stage = 1; stage < VL_FP_RECIP_LAT; stage = stage + 1) begin
-        recip_tag[stage] <= meas_done ? {RECIP_TAG_W{1'b0}} : recip_tag[stage-1];
-      end
-      for (stage = 1; stage < VL_FP_RSQRT_LAT; stage = stage + 1) begin
-        rsqrt_tag[stage] <= meas_done ? {RSQRT_TAG_W{1'b0}} : rsqrt_tag[stage-1];
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Judgement, two stages
@@ -706,46 +371,6 @@ module vl_fsc_ctl #(
   wire judge_margin = (judge_noise_win_s1 <= judge_lower_s1) &
       (judge_noise_s1 <= judge_lower_frame_s1);
 
-  // ---------------------------------------------------------------------------
-  // Truncation to Q0.16
-  // ---------------------------------------------------------------------------
-  // The library integer converter rounds and stops at 0x7FFF, so SHARE
-  // truncates here. A zero noise sum gives zero in both fields, also where the
-  // reciprocal of zero would saturate them.
-  wire trunc_take_share = mul_valid & (mul_done_op == MUL_SHARE);
-  wire [ CTL_KEEP_W-1:0] trunc_value = rsqrt_valid ? rsqrt_y[CTL_MAG_W-1-:CTL_KEEP_W] :
-      mul_y[CTL_MAG_W-1-:CTL_KEEP_W];
-  wire [CTL_IDX_W-1:0] trunc_idx = rsqrt_valid ? rsqrt_done_idx : mul_done_idx;
-  wire [CTL_EXP_W-1:0] trunc_exp = trunc_value[CTL_KEEP_W-1-:CTL_EXP_W];
-
-  reg trunc_valid_s1;
-  reg trunc_evm_s1;
-  reg [CTL_IDX_W-1:0] trunc_idx_s1;
-  reg trunc_full_s1;
-  reg trunc_zero_s1;
-  reg [CTL_SHIFT_W-1:0] trunc_shift_s1;
-  reg [CTL_HALF_W-1:0] trunc_sig_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trunc_valid_s1 <= 1'b0;
-    end else begin
-      trunc_valid_s1 <= (trunc_take_share | rsqrt_valid) & !meas_done;
-    end
-  end
-
-  always @(posedge clk) begin
-    trunc_evm_s1   <= rsqrt_valid;
-    trunc_idx_s1   <= trunc_idx;
-    trunc_full_s1  <= trunc_exp >= CTL_EXP_ONE;
-    trunc_zero_s1  <= (trunc_exp < CTL_EXP_LSB) | ctl_quiet[trunc_idx];
-    trunc_shift_s1 <= CTL_SHIFT_BASE - trunc_exp[CTL_SHIFT_W-1:0];
-    trunc_sig_s1   <= {1'b1, trunc_value[CTL_HALF_W-2:0]};
-  end
-
-  wire [CTL_HALF_W-1:0] trunc_shifted = trunc_sig_s1 >> trunc_shift_s1;
-  wire [CTL_HALF_W-1:0] trunc_field = trunc_zero_s1 ? CTL_HALF_ZERO :
-      trunc_full_s1 ? CTL_HALF_FULL : trunc_shifted;
 
   // ---------------------------------------------------------------------------
   // Write-back
@@ -857,33 +482,9 @@ module vl_fsc_ctl #(
   // ---------------------------------------------------------------------------
   // Pipeline occupancy
   // ---------------------------------------------------------------------------
-  integer lane;
-  reg     add_busy;
-  reg     unit_busy;
-
-  always @(*) begin
-    add_busy = 1'b0;
-    for (lane = 0; lane < VL_FP_ADD_LAT; lane = lane + 1) begin
-      add_busy = add_busy | add_tag[lane][ADD_TAG_W-1];
-    end
-
-    unit_busy = judge_valid_s1 | trunc_valid_s1;
-    for (lane = 0; lane < CVT_PIPE; lane = lane + 1) begin
-      unit_busy = unit_busy | cvt_tag[lane][CVT_TAG_W-1];
-    end
-    for (lane = 0; lane < VL_FP_MUL_LAT; lane = lane + 1) begin
-      unit_busy = unit_busy | mul_tag[lane][MUL_TAG_W-1];
-    end
-    for (lane = 0; lane < VL_FP_RECIP_LAT; lane = lane + 1) begin
-      unit_busy = unit_busy | recip_tag[lane][RECIP_TAG_W-1];
-    end
-    for (lane = 0; lane < VL_FP_RSQRT_LAT; lane = lane + 1) begin
-      unit_busy = unit_busy | rsqrt_tag[lane][RSQRT_TAG_W-1];
-    end
-  end
-
-  assign ctl_busy  = unit_busy | add_busy;
+  assign ctl_busy  = judge_valid_s1 | fp_busy | add_busy;
   assign ctl_stall = (ctl_state == ST_SUM) & (ctl_part == CTL_PART_ZERO) & add_busy;
+
 
   // ---------------------------------------------------------------------------
   // Outputs
