@@ -193,7 +193,6 @@ module vl_fsc_ctl #(
       .judge_issue       (judge_issue)
   );
 
-
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
@@ -327,7 +326,6 @@ module vl_fsc_ctl #(
       .fp_busy       (fp_busy)
   );
 
-
   // ---------------------------------------------------------------------------
   // Judgement, two stages
   // ---------------------------------------------------------------------------
@@ -370,7 +368,6 @@ module vl_fsc_ctl #(
   wire judge_over = (judge_noise_win_s1 > judge_raise_s1) & (judge_noise_s1 > judge_raise_frame_s1);
   wire judge_margin = (judge_noise_win_s1 <= judge_lower_s1) &
       (judge_noise_s1 <= judge_lower_frame_s1);
-
 
   // ---------------------------------------------------------------------------
   // Write-back
@@ -484,7 +481,6 @@ module vl_fsc_ctl #(
   // ---------------------------------------------------------------------------
   assign ctl_busy  = judge_valid_s1 | fp_busy | add_busy;
   assign ctl_stall = (ctl_state == ST_SUM) & (ctl_part == CTL_PART_ZERO) & add_busy;
-
 
   // ---------------------------------------------------------------------------
   // Outputs
