@@ -1468,6 +1468,7 @@ class vl_tests extends vl_env;
   `include "vl_tb_adapt_tests.svh"
   `include "vl_tb_fsc_tests.svh"
   `include "vl_tb_case_tests.svh"
+  `include "vl_tb_soak_tests.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1526,6 +1527,7 @@ class vl_tests extends vl_env;
       "adapt_bypass": test_adapt_bypass();
       "adapt_capread": test_adapt_capread();
       "adapt_passes": test_adapt_passes();
+      "soak":        test_soak();
       default:       end_test({"unknown test ", test_name});
     endcase
   endtask
