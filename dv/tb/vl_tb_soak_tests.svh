@@ -5,12 +5,12 @@
   // ==========================================================================
   // Soak: settings
   // ==========================================================================
-  localparam int SOAK_SAMPLES       = 1000000;  // accepted input samples, at least
-  localparam int SOAK_CYCLES        = 3000000;
+  localparam int SOAK_SAMPLES       = 2000000;  // accepted input samples, at least
+  localparam int SOAK_CYCLES        = 6000000;
   localparam int SOAK_RESETS        = 2;
   localparam int SOAK_LEAD          = 3000;     // unchanged slots after each reset
   localparam int SOAK_SPACING_MIN   = 1000;
-  localparam int SOAK_SPACING_MAX   = 20000;
+  localparam int SOAK_SPACING_MAX   = 30000;
   localparam int SOAK_STALL_MAX     = 600;
   localparam int SOAK_DISABLE_MAX   = 1500;
   localparam int SOAK_CLUSTER_MAX   = 8000;
@@ -47,6 +47,7 @@
   int        soak_resets;
   int        soak_underflows;
   int        soak_underflows_cleared;
+  bit [31:0] soak_counts[NUM_COUNTERS];
   int        soak_trials;
 
   // watchdog runs, current and longest
@@ -124,6 +125,7 @@
     soak_limit = 32'h0000_7FFF;
     soak_irq_en = '0;
     soak_underflows_cleared = soak_underflows - monitor.underflows(0, segment_edge + 1);
+    foreach (soak_counts[index]) soak_counts[index] = '0;
     reg_write(REG_FRAME, 32'(ADAPT_FRAME_LOG2));
     configure_cfr(ADAPT_FRAME_LOG2, test_rng.range(SOAK_THRESH_MIN, SOAK_THRESH_MAX),
                   test_rng.range(WINDOW_MIN, WINDOW_MAX), 1'b1);
@@ -267,6 +269,7 @@
     if (!ctrl[CTRL_ADAPT_EN]) begin
       adapt_enable(1'b1);
       cover_hit("soak adaptation started");
+      soak_trial_phase();
       return;
     end
     adapt_disable();
@@ -299,7 +302,17 @@
               "ACT_CFG.ENABLE");
     if (soak_adapting()) poll_state();
     else check_state("in the soak");
-    for (int index = 0; index < NUM_COUNTERS; index++) reg_read(counter_addr(index), value);
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      reg_read(counter_addr(index), value);
+      if (value[31])
+        tb_error($sformatf("edge %0d: counter %03x overflow bit set at %08x", master.done_edge,
+                           counter_addr(index), value));
+      if (index != CNT_UNDERFLOW && value[30:0] < soak_counts[index][30:0])
+        tb_error($sformatf("edge %0d: counter %03x fell from %0d to %0d with no clear",
+                           master.done_edge, counter_addr(index), soak_counts[index][30:0],
+                           value[30:0]));
+      soak_counts[index] = value;
+    end
     reg_read(REG_CFR_EFF, value);
 
     reg_read(REG_STATUS, value);
@@ -338,6 +351,27 @@
     if ((value & soak_irq_en) != 0 && sys.irq !== 1'b1)
       tb_error($sformatf("edge %0d: irq %b with STATUS %08x and IRQ_EN %08x", edge_now(),
                          sys.irq, value, soak_irq_en));
+  endtask
+
+  // An iteration takes about 250,000 cycles and any mode change abandons it,
+  // so after each start the input runs without gaps and only requests that
+  // leave the iteration running are drawn, until a trial has been judged.
+  task soak_trial_phase();
+    soak_event_e quiet[6] = '{SOAK_STATUS, SOAK_IRQ, SOAK_THRESHOLD, SOAK_CFR_ENABLE, SOAK_LIMITER,
+                              SOAK_HOST_SET};
+    int          judged = outcomes;
+    int          limit = edge_now() + 2 * ITERATION_TIMEOUT;
+    source.set_gaps(0, 1);
+    while (outcomes == judged && !finished) begin
+      if (edge_now() > limit) begin
+        end_test($sformatf("no trial judged by edge %0d after ADAPT_EN was set, engine state %0d",
+                           limit, engine));
+        return;
+      end
+      soak_event(quiet[test_rng.below(6)]);
+      soak_wait(test_rng.range(SOAK_SPACING_MIN, SOAK_SPACING_MAX));
+    end
+    cover_hit("soak trial judged");
   endtask
 
   task soak_event(soak_event_e kind);
