@@ -22,6 +22,7 @@
   localparam int SOAK_BUDGET_MAX    = 5243;     // 8 % EVM
   localparam int APB_WAIT_MAX       = 4;        // CAP_DATA, the longest transfer
   localparam int READY_WAIT_MAX     = 2;        // edges from a CTRL.ENABLE write to its slot
+  localparam int DECIDE_GUARD       = 16;       // edges kept between FSC_CFG writes and decisions
 
   typedef enum int {
     SOAK_GAPS,
@@ -38,6 +39,7 @@
     SOAK_STATUS,
     SOAK_UNDERFLOW,
     SOAK_IRQ,
+    SOAK_FAIR_SHARE,
     SOAK_KINDS
   } soak_event_e;
 
@@ -45,6 +47,8 @@
   bit [31:0] soak_irq_en;
   int        soak_drawn[SOAK_KINDS];
   int        soak_resets;
+  bit        soak_fsc_on;
+  bit        soak_fsc_used;
   int        soak_underflows;
   int        soak_underflows_cleared;
   bit [31:0] soak_counts[NUM_COUNTERS];
@@ -126,6 +130,8 @@
     soak_irq_en = '0;
     soak_underflows_cleared = soak_underflows - monitor.underflows(0, segment_edge + 1);
     foreach (soak_counts[index]) soak_counts[index] = '0;
+    soak_fsc_on = 1'b0;
+    soak_fsc_used = 1'b0;
     reg_write(REG_FRAME, 32'(ADAPT_FRAME_LOG2));
     configure_cfr(ADAPT_FRAME_LOG2, test_rng.range(SOAK_THRESH_MIN, SOAK_THRESH_MAX),
                   test_rng.range(WINDOW_MIN, WINDOW_MAX), 1'b1);
@@ -200,9 +206,10 @@
     write_ctrl_bit(CTRL_CFR_EN, !ctrl[CTRL_CFR_EN]);
   endtask
 
-  // Without the engine the commit step of the other tests checks it in full.
-  // With the engine running the commit is a mode change, and COMMIT_PEND is
-  // watched through the STATE polls.
+  // Without the engine and the fair-share controller the commit step of the
+  // other tests checks it in full. With the engine running the commit is a
+  // mode change, and COMMIT_PEND is watched through the STATE polls. Weight
+  // updates stop at the command, so the weights it keeps are read after it.
   task soak_commit();
     int        frame_start;
     int        command_edge;
@@ -214,30 +221,32 @@
       settings = soak_carrier(c);
       write_carrier(c, settings, test_rng.chance(700));
     end
-    if (!soak_adapting()) begin
+    if (!soak_adapting() && !soak_fsc_used) begin
       commit(frame_start);
       return;
     end
 
     new_valid = any_carrier_enabled();
-    commit_weights(expected);
-    mode_change_edge = edge_now();
+    if (soak_adapting()) mode_change_edge = edge_now();
     reg_write(REG_CMD, 32'h1 << CMD_COMMIT);
     command_edge = master.done_edge;
     commit_pending = 1'b1;
-    poll_state();
+    if (soak_fsc_used) soak_read_weights();
+    commit_weights(expected);
+    soak_poll_state();
     while (state_word[STATE_COMMIT_PEND] && !finished) begin
       if (edge_now() - command_edge > COMMIT_READY_SLOTS + 2 * (1 << frame_log2)) begin
         end_test($sformatf("commit issued at edge %0d not applied by edge %0d", command_edge,
                            edge_now()));
         return;
       end
-      poll_for(STATE_POLL);
+      soak_wait(STATE_POLL);
+      soak_poll_state();
     end
     commit_pending = 1'b0;
     pulse_bank = 1 - pulse_bank;
     pulse_valid = new_valid;
-    cover_hit("carrier commit during a capture");
+    if (soak_adapting()) cover_hit("carrier commit during a capture");
     reg_check(REG_STATUS, 32'h1 << ST_COMMIT_DONE, 32'h1 << ST_COMMIT_DONE, "COMMIT_DONE");
     reg_write(REG_STATUS, 32'h1 << ST_COMMIT_DONE);
     for (int c = 0; c < num_carriers; c++) begin
@@ -301,6 +310,9 @@
     reg_check(carrier_addr(carrier, CAR_ACT_CFG), 32'(enabled_in_force[carrier]), 32'h1,
               "ACT_CFG.ENABLE");
     if (soak_adapting()) poll_state();
+    else if (soak_fsc_on)
+      reg_check(REG_STATE, expected_state(), ~((32'h1 << STATE_SYNTH_BUSY) |
+                (32'h1 << STATE_UPDATE_PEND) | (32'h1 << STATE_PULSE_BANK)), "STATE in the soak");
     else check_state("in the soak");
     for (int index = 0; index < NUM_COUNTERS; index++) begin
       reg_read(counter_addr(index), value);
@@ -374,6 +386,71 @@
     cover_hit("soak trial judged");
   endtask
 
+  // --------------------------------------------------------------------------
+  // Fair-share controller
+  // --------------------------------------------------------------------------
+  // STATE through the engine watch while the engine may run
+  task soak_poll_state();
+    if (soak_adapting()) poll_state();
+    else begin
+      reg_read(REG_STATE, state_word);
+    end
+  endtask
+
+  task soak_read_weights();
+    bit [31:0] value;
+    for (int c = 0; c < num_carriers; c++) begin
+      reg_read(carrier_addr(c, CAR_WEIGHT), value);
+      weight_in_force[c] = int'(value[15:0]);
+    end
+  endtask
+
+  // A write at a decision edge may be seen by either decision, so FSC_CFG is
+  // written well away from them
+  task soak_fsc_write(bit enable);
+    int frame_length = 1 << frame_log2;
+    while ((edge_now() + DECIDE_GUARD) % frame_length > FSC_DECIDE - DECIDE_GUARD &&
+           (edge_now() + DECIDE_GUARD) % frame_length < FSC_DECIDE + 3 * DECIDE_GUARD)
+      @(posedge sys.clk);
+    reg_write(REG_FSC_CFG, {FSC_CFG_RESET[31:16], 7'h0, enable,
+                            enable ? 8'(test_rng.range(4, 32)) : FSC_CFG_RESET[7:0]});
+  endtask
+
+  // The controller runs for a few frames with other requests in between,
+  // then stops. Once its last update has applied, the weights, pulse bank
+  // and validity in force are read back, and a commit keeps those weights.
+  task soak_fair_share();
+    soak_event_e mixed[7] = '{SOAK_STATUS, SOAK_THRESHOLD, SOAK_CFR_ENABLE, SOAK_COMMIT,
+                              SOAK_GAPS, SOAK_STALL, SOAK_CLUSTERS};
+    int          frame_length = 1 << frame_log2;
+    int          limit;
+    soak_fsc_used = 1'b1;
+    soak_fsc_on = 1'b1;
+    soak_fsc_write(1'b1);
+    repeat (test_rng.range(2, 5)) begin
+      soak_wait(test_rng.range(frame_length, 3 * frame_length));
+      soak_event(mixed[test_rng.below(7)]);
+    end
+    soak_fsc_write(1'b0);
+
+    limit = edge_now() + 4 * frame_length + ITERATION_TIMEOUT;
+    soak_wait(DECIDE_GUARD);
+    soak_poll_state();
+    while (state_word[STATE_UPDATE_PEND] && !finished) begin
+      if (edge_now() > limit) begin
+        end_test($sformatf("weight update still pending at edge %0d, FSC_EN cleared", limit));
+        return;
+      end
+      soak_wait(STATE_POLL);
+      soak_poll_state();
+    end
+    soak_fsc_on = 1'b0;
+    pulse_bank = int'(state_word[STATE_PULSE_BANK]);
+    pulse_valid = state_word[STATE_PULSE_VALID];
+    soak_read_weights();
+    cover_hit("soak fair-share controller stopped");
+  endtask
+
   task soak_event(soak_event_e kind);
     soak_drawn[kind]++;
     case (kind)
@@ -390,6 +467,7 @@
       SOAK_ADAPT:      soak_adapt();
       SOAK_STATUS:     soak_status();
       SOAK_UNDERFLOW:  soak_underflow();
+      SOAK_FAIR_SHARE: soak_fair_share();
       default:         soak_irq();
     endcase
   endtask
