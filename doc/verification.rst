@@ -387,6 +387,22 @@ Test             Stimulus and checks
 ``params``       Run on five builds: ``NUM_CARRIERS`` 1, ``DPD_ORDER`` 3 and 9,
                  ``DPD_MEMORY`` 1 and 6. ``BUILD``, both coefficient banks, unmapped
                  carrier and coefficient addresses, one CFR commit and one random set.
+``soak``         Over 2,000,000 samples of the adaptation stimulus with the plant on the
+                 feedback port and two resets in traffic, each followed by a transfer in
+                 the first cycle and every reset value. After each reset every event
+                 below comes once in random order, then at random, 1,000 to 30,000 slots
+                 apart: gap patterns, gap-free bursts, stalls, peak clusters,
+                 ``CTRL.ENABLE`` low, a bounded DPD bypass, limiter, threshold and
+                 ``CFR_EN`` changes, carrier commits, host coefficient sets (refused
+                 while ``ADAPT_EN`` is set), adaptation started and stopped, a few
+                 frames of the fair-share controller, register and counter reads,
+                 ``UNDERFLOW`` checked and cleared, and ``IRQ_EN`` with the ``irq``
+                 level. Each adaptation start runs gap-free, with only requests that
+                 leave the iteration running, until a trial is judged. The test fails
+                 when ``dac_valid`` stays low longer than the input slots it presents,
+                 ``s_axis_tready`` stays low more than two edges with ``CTRL.ENABLE``
+                 set, ``pready`` takes more than four wait states, a counter falls
+                 without a clear, or the engine, a commit or an update does not finish.
 ===============  =========================================================================
 
 The model check verifies every DAC sample, every read value and every
