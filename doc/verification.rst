@@ -388,9 +388,10 @@ Test             Stimulus and checks
                  ``DPD_MEMORY`` 1 and 6. ``BUILD``, both coefficient banks, unmapped
                  carrier and coefficient addresses, one CFR commit and one random set.
 ``soak``         Over 2,000,000 samples of the adaptation stimulus with the plant on the
-                 feedback port and two resets in traffic, each followed by a transfer in
-                 the first cycle and every reset value. After each reset every event
-                 below comes once in random order, then at random, 1,000 to 30,000 slots
+                 feedback port and two resets in traffic, each inside an APB transfer
+                 at even odds and followed by a transfer in the first cycle and every
+                 reset value. At the start and after each reset every event below
+                 comes once in random order, then at random, 1,000 to 30,000 slots
                  apart: gap patterns, gap-free bursts, stalls, peak clusters,
                  ``CTRL.ENABLE`` low, a bounded DPD bypass, limiter, threshold and
                  ``CFR_EN`` changes, carrier commits, host coefficient sets (refused

@@ -480,14 +480,33 @@
     int longest = source.gap_max;
     source.set_gaps(0, 1);
     soak_trials += outcomes;
+    if (test_rng.chance(500)) begin
+      master.skip_idle = 1'b1;
+      fork
+        reg_write(REG_CFR_CFG, {12'h0, 4'(WINDOW_MAX), 16'(SOAK_THRESH_MAX)});
+      join_none
+      cover_hit("reset inside an APB transfer");
+    end
     assert_reset();
-    cover_hit("one-cycle reset in traffic");
+    cover_hit("reset in traffic");
     release_with_probe(test_rng.below(6));
     forget_engine();
     check_reset_values();
     soak_resets++;
     source.set_gaps(per_mille, longest);
     soak_configure();
+  endtask
+
+  // Every kind once, in random order, ahead of the random draws
+  task soak_every_kind(ref soak_event_e order[$]);
+    soak_event_e kind;
+    for (int k = 0; k < SOAK_KINDS; k++) order.push_back(soak_event_e'(k));
+    for (int k = SOAK_KINDS - 1; k > 0; k--) begin
+      int other = test_rng.below(k + 1);
+      kind = order[k];
+      order[k] = order[other];
+      order[other] = kind;
+    end
   endtask
 
   // ==========================================================================
@@ -506,19 +525,14 @@
       reset_at.push_back(test_rng.range(SOAK_SAMPLES / 5, 4 * SOAK_SAMPLES / 5));
     reset_at.sort();
 
-    for (int k = 0; k < SOAK_KINDS; k++) order.push_back(soak_event_e'(k));
-    for (int k = SOAK_KINDS - 1; k > 0; k--) begin
-      int other = test_rng.below(k + 1);
-      kind = order[k];
-      order[k] = order[other];
-      order[other] = kind;
-    end
+    soak_every_kind(order);
 
-    while (source.accepted < SOAK_SAMPLES && !finished) begin
-      if (reset_at.size() > 0 && source.accepted >= reset_at[0]) begin
+    while ((source.accepted < SOAK_SAMPLES || order.size() > 0 || reset_at.size() > 0) &&
+           !finished) begin
+      if (reset_at.size() > 0 && source.accepted >= reset_at[0] && order.size() == 0) begin
         void'(reset_at.pop_front());
         soak_reset();
-        for (int k = 0; k < SOAK_KINDS; k++) order.push_back(soak_event_e'(k));
+        soak_every_kind(order);
       end
       if (order.size() > 0) kind = order.pop_front();
       else kind = soak_event_e'(test_rng.below(SOAK_KINDS));
