@@ -54,6 +54,9 @@
   bit [31:0] soak_counts[NUM_COUNTERS];
   int        soak_trials;
 
+  // kinds still to come once each
+  soak_event_e soak_order[$];
+
   // watchdog runs, current and longest
   int        soak_dac_idle;
   int        soak_input_idle;
@@ -141,7 +144,7 @@
   endtask
 
   // A carrier near a stimulus carrier, or retuned away from it
-  function vl_carrier soak_carrier(int carrier);
+  function vl_carrier soak_carrier();
     real mhz[8] = '{-22.5, -7.5, 7.5, 22.5, -40.0, -15.0, 15.0, 40.0};
     vl_carrier settings;
     settings = new(mhz[test_rng.below(8)], test_rng.below(4), 1'b0,
@@ -218,7 +221,7 @@
     vl_carrier settings;
     for (int c = 0; c < num_carriers; c++) begin
       if (!test_rng.chance(500)) continue;
-      settings = soak_carrier(c);
+      settings = soak_carrier();
       write_carrier(c, settings, test_rng.chance(700));
     end
     if (!soak_adapting() && !soak_fsc_used) begin
@@ -246,7 +249,7 @@
     commit_pending = 1'b0;
     pulse_bank = 1 - pulse_bank;
     pulse_valid = new_valid;
-    if (soak_adapting()) cover_hit("carrier commit during a capture");
+    if (soak_adapting()) cover_hit("soak commit while adapting");
     reg_check(REG_STATUS, 32'h1 << ST_COMMIT_DONE, 32'h1 << ST_COMMIT_DONE, "COMMIT_DONE");
     reg_write(REG_STATUS, 32'h1 << ST_COMMIT_DONE);
     for (int c = 0; c < num_carriers; c++) begin
@@ -498,22 +501,22 @@
   endtask
 
   // Every kind once, in random order, ahead of the random draws
-  task soak_every_kind(ref soak_event_e order[$]);
+  function void soak_every_kind();
     soak_event_e kind;
-    for (int k = 0; k < SOAK_KINDS; k++) order.push_back(soak_event_e'(k));
+    int          first = soak_order.size();
+    for (int k = 0; k < SOAK_KINDS; k++) soak_order.push_back(soak_event_e'(k));
     for (int k = SOAK_KINDS - 1; k > 0; k--) begin
       int other = test_rng.below(k + 1);
-      kind = order[k];
-      order[k] = order[other];
-      order[other] = kind;
+      kind = soak_order[first+k];
+      soak_order[first+k] = soak_order[first+other];
+      soak_order[first+other] = kind;
     end
-  endtask
+  endfunction
 
   // ==========================================================================
   // soak: every event kind once, then random draws, with resets between
   // ==========================================================================
   task test_soak();
-    soak_event_e order[$];
     soak_event_e kind;
     int          reset_at[$];
     adapt_setup(SOAK_SAMPLES, SOAK_CYCLES);
@@ -525,16 +528,16 @@
       reset_at.push_back(test_rng.range(SOAK_SAMPLES / 5, 4 * SOAK_SAMPLES / 5));
     reset_at.sort();
 
-    soak_every_kind(order);
+    soak_every_kind();
 
-    while ((source.accepted < SOAK_SAMPLES || order.size() > 0 || reset_at.size() > 0) &&
+    while ((source.accepted < SOAK_SAMPLES || soak_order.size() > 0 || reset_at.size() > 0) &&
            !finished) begin
-      if (reset_at.size() > 0 && source.accepted >= reset_at[0] && order.size() == 0) begin
+      if (reset_at.size() > 0 && source.accepted >= reset_at[0] && soak_order.size() == 0) begin
         void'(reset_at.pop_front());
         soak_reset();
-        soak_every_kind(order);
+        soak_every_kind();
       end
-      if (order.size() > 0) kind = order.pop_front();
+      if (soak_order.size() > 0) kind = soak_order.pop_front();
       else kind = soak_event_e'(test_rng.below(SOAK_KINDS));
       soak_event(kind);
       soak_wait(test_rng.range(SOAK_SPACING_MIN, SOAK_SPACING_MAX));
