@@ -263,14 +263,18 @@
   endtask
 
   // Host sets go in only while the engine is idle. With ADAPT_EN set both
-  // the write and the swap must be refused.
-  task soak_host_set();
+  // the write and the swap must be refused. Outside the trial phase the
+  // engine is then stopped and the set loaded over the banks it wrote.
+  task soak_host_set(bit keep_engine = 1'b0);
     if (ctrl[CTRL_ADAPT_EN]) begin
       reg_write_refused(coef_addr(test_rng.below(2), 1 + test_rng.below(dpd_order),
                                   test_rng.below(dpd_memory)), test_rng.word(), 4'hF,
                         "ADAPT_EN set");
       reg_write_refused(REG_CMD, 32'h1 << CMD_SWAP, 4'hF, "ADAPT_EN set");
-      return;
+      if (keep_engine || !test_rng.chance(500)) return;
+      soak_adapt();
+      if (finished) return;
+      cover_hit("soak host set after the engine stopped");
     end
     install_random_set();
   endtask
@@ -374,6 +378,7 @@
   task soak_trial_phase();
     soak_event_e quiet[6] = '{SOAK_STATUS, SOAK_IRQ, SOAK_THRESHOLD, SOAK_CFR_ENABLE, SOAK_LIMITER,
                               SOAK_HOST_SET};
+    soak_event_e kind;
     int          judged = outcomes;
     int          limit = edge_now() + 2 * ITERATION_TIMEOUT;
     source.set_gaps(0, 1);
@@ -383,7 +388,11 @@
                            limit, engine));
         return;
       end
-      soak_event(quiet[test_rng.below(6)]);
+      kind = quiet[test_rng.below(6)];
+      if (kind == SOAK_HOST_SET) begin
+        soak_drawn[kind]++;
+        soak_host_set(1'b1);
+      end else soak_event(kind);
       soak_wait(test_rng.range(SOAK_SPACING_MIN, SOAK_SPACING_MAX));
     end
     cover_hit("soak trial judged");
