@@ -395,7 +395,8 @@ Test             Stimulus and checks
                  apart: gap patterns, gap-free bursts, stalls, peak clusters,
                  ``CTRL.ENABLE`` low, a bounded DPD bypass, limiter, threshold and
                  ``CFR_EN`` changes, carrier commits, host coefficient sets (refused
-                 while ``ADAPT_EN`` is set), adaptation started and stopped, a few
+                 while ``ADAPT_EN`` is set, then at even odds loaded once the engine is
+                 stopped), adaptation started and stopped, a few
                  frames of the fair-share controller, register and counter reads,
                  ``UNDERFLOW`` checked and cleared, and ``IRQ_EN`` with the ``irq``
                  level. Each adaptation start runs gap-free, with only requests that
