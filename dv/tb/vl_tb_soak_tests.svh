@@ -404,9 +404,7 @@
   // STATE through the engine watch while the engine may run
   task soak_poll_state();
     if (soak_adapting()) poll_state();
-    else begin
-      reg_read(REG_STATE, state_word);
-    end
+    else reg_read(REG_STATE, state_word);
   endtask
 
   task soak_read_weights();
