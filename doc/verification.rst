@@ -385,8 +385,10 @@ Test             Stimulus and checks
                  bit-exactly with both pulse banks invalid. A last commit makes CFR
                  active again.
 ``params``       Run on five builds: ``NUM_CARRIERS`` 1, ``DPD_ORDER`` 3 and 9,
-                 ``DPD_MEMORY`` 1 and 6. ``BUILD``, both coefficient banks, unmapped
-                 carrier and coefficient addresses, one CFR commit and one random set.
+                 ``DPD_MEMORY`` 1 and 6 (``params_car1``, ``params_ord3``,
+                 ``params_ord9``, ``params_mem1``, ``params_mem6``). ``BUILD``, both
+                 coefficient banks, unmapped carrier and coefficient addresses, one CFR
+                 commit and one random set.
 ===============  =========================================================================
 
 The model check verifies every DAC sample, every read value and every
@@ -438,9 +440,13 @@ Test                Stimulus and checks
 ``adapt_step``      ``STEP_ONLY`` with ``ADAPT_CONT`` clear. One capture, one step, then the
                     engine must stay idle for three frames. ``ITER`` 1, no accept, rollback
                     or failed solve, ``ITER_DONE`` set, bank 0 still committed and the
-                    identity set. Run again with ``+LOW_DRIVE``, a stimulus peaking at 0.15
-                    of full scale into the same amplifier drive, which gives the
-                    near-singular Gram matrix of the higher orders.
+                    identity set. ``adapt_step_low`` runs it with ``+LOW_DRIVE``, a stimulus
+                    peaking at 0.15 of full scale into the same amplifier drive, which
+                    weakens the higher orders. ``adapt_step_sing`` (``+NARROW``) replaces
+                    the four carriers with one 4.8 Msym/s carrier at 0 MHz, whose
+                    neighbouring memory taps are nearly equal, so the Gram matrix is close
+                    to singular. ``adapt_step_offc`` takes one 9.6 Msym/s carrier at
+                    28.8 MHz instead.
 ``adapt_loop``      Two judged trials from the identity set. At least one accepted, ACPR
                     at least 2 dB better than with the identity set, and, when the first
                     trial was accepted, ``E_r/P_r`` of the last trial below that of the
@@ -482,8 +488,10 @@ Test                Stimulus and checks
                     last read in state 7 to the end of state 8. Changes between the
                     rejection and the retry are counted, which shows the hold released.
 ``adapt_build``     ``DPD_ORDER`` 3 and 9, ``DPD_MEMORY`` 1 and 6, ``CAP_DEPTH`` 1,024 and
-                    8,192, with ``PLANT_DELAY`` 100 and a latency of 117.7. One checked
-                    step, then one judged iteration.
+                    8,192, and ``DPD_ORDER`` 9 with ``DPD_MEMORY`` 6 (``adapt_ord3``,
+                    ``adapt_ord9``, ``adapt_mem1``, ``adapt_mem6``, ``adapt_cap1k``,
+                    ``adapt_cap8k``, ``adapt_max``), with ``PLANT_DELAY`` 100 and a latency
+                    of 117.7. One checked step, then one judged iteration.
 ``adapt_reject``    ``PLANT_DELAY`` 98 against the plant latency of 130.4, which puts the
                     correlation peak at lag 65.4, beyond the lag range. Gram captures are
                     rejected until ``REJ_CORR`` moves, with reason 5 in ``ADP_STAT`` and
@@ -585,6 +593,37 @@ Test                Stimulus and checks
                     clear completing at edge ``F-1`` of the frame start that applies a
                     commit must leave ``COMMIT_DONE`` set, as must clears during an
                     underflow run and while the limiter clips every slot.
+``adapt_fresh``     The eight-carrier composite of fresh symbols from ``vl_stream``: classes
+                    2, 1, 0, 1, 1, 0, 1 and 2 at -40, -24, -15, -6, 5, 14, 23 and 39.5 MHz,
+                    QPSK and 16-QAM, budgets 5 % to 8 %, both CFR passes at a threshold of
+                    0.36, whose level sets the amplifier's 1 dB compression. Two judged
+                    trials from the identity set, at least one accepted and at least one
+                    pair judged on the rule, then a 0.5 dB gain drift and one more trial.
+                    The best window and the window after adaptation is stopped must each be
+                    at least 2 dB better than the identity set. ``+FULL`` gives the target
+                    runs of ``dv/cases/targets.txt``.
+``adapt_narrow``    One QPSK carrier of 9.6 Msym/s at 28.8 MHz on fresh symbols, with the
+                    pulse shaped over 32 symbols each side. Up to eight judged trials,
+                    stopping at the first window at or below -45 dBc, which must be reached.
+``adapt_restore``   A noise burst first forces one judged rollback (``h`` 1, ``ROLLBACK`` 1,
+                    ``RESTORE`` 0). Then, each time with a trial active: DPD bypass set,
+                    ``ADAPT_EN`` cleared, a carrier commit, and a 3 dB drop of the stimulus
+                    inside the pair. Each must count one ``RESTORE``, leave ``ROLLBACK`` and
+                    ``h`` unchanged, end the trial and keep the committed bank and its
+                    set. The pair repeated after the power drop must follow the judgement
+                    rule.
+``adapt_collide``   ``CAP_DEPTH`` 1,024. A probe iteration finds the edges of five engine
+                    events (candidate write, trial swap, accept, rollback and the freeze
+                    rollback after ``ADAPT_EN`` is cleared) from back-to-back ``STATE``
+                    reads. Each case resets the block, replays the same iteration with the
+                    source and plant restarted, and lands the first access cycle of
+                    ``CMD.SWAP``, a coefficient write or ``CMD.COMMIT`` on each edge from 6
+                    before the event to the event edge. The outcome (``pslverr``,
+                    ``ACCEPT``, ``ROLLBACK``, ``RESTORE``, ``h`` and the committed set) must
+                    be that of section 9 of the interface specification for a request
+                    before the event, then switch once to that for the event, and never
+                    switch back. ``adapt_collide_full`` of ``dv/cases/targets.txt``
+                    (``+WIDE``) covers 7 edges before to 1 after.
 ==================  ==============================================================================
 
 The target runs of ``dv/cases/targets.txt`` are listed below.
@@ -760,7 +799,7 @@ Case                Stimulus and checks
                     candidate, within 2 LSB.
 ==================  ==============================================================================
 
-4.3 Unit testbench of the fair-share control unit
+4.4 Unit testbench of the fair-share control unit
 --------------------------------------------------
 
 The binary32 evaluation of the interface specification, section 5.5, has a
@@ -809,6 +848,42 @@ Three directed cases follow the vectors: the reset values, a reset during an
 evaluation (outputs cleared and no ``ctl_done``), and an evaluation started in
 the first cycle after a reset.
 
+4.5 Unit testbench of the share measurement
+-------------------------------------------
+
+The share measurement ``vl_fsc_meas`` has a testbench of its own
+(``dv/unit/vl_fsc_meas_tb.sv``, run by ``make test-unit``), because the
+saturation of the removed signal and of the scaled filter outputs, and a
+change of ``FRAME_LOG2`` inside a frame, are rare in top-level traffic. It
+drives the pass-2 output and the removed signal directly, slot ``s`` in the
+cycle that ends with edge ``s + 401``, and computes the sums of section 5.4 of
+the interface specification with a reference of its own for every carrier
+and both signals. The stimulus changes every 64 to 700 slots between wideband
+samples with a small removal, a removal beyond 16 bits, invalid slots, a
+carrier tone and a full-scale square tone that saturates the scaled outputs.
+
+The first run uses a fixed carrier set (every class twice, negative
+frequency words and one carrier disabled) with frames of 1,024, 4,096, 1,024
+and 2,048 slots, where two of the changes of ``FRAME_LOG2`` fall inside a
+frame, and is stopped by a reset inside a frame. The second starts from that
+reset with random carriers. The results are listed below.
+
+===========================  ====================================================================
+Test                         Check
+===========================  ====================================================================
+``fsc_meas_before_reset``    at least 10 frames checked, and the frame cut by the reset never
+                             reports
+``fsc_meas_sums``            ``meas_acc_x`` and ``meas_acc_r`` of every carrier equal the
+                             reference in at least 20 frames, with nonzero sums, saturated
+                             removed samples and saturated filter outputs all reached
+``fsc_meas_fields``          ``meas_enable``, ``meas_class`` and ``meas_log2`` are those in force
+                             for the frame
+``fsc_meas_timing``          ``meas_done`` once per frame and in order, after the last slot of
+                             the frame has left pass 2 and no more than 256 cycles later, and
+                             no frame left unreported
+``fsc_meas_reset``           ``meas_done`` low and both sums zero in every cycle in reset
+===========================  ====================================================================
+
 5. Cover points
 ===============
 
@@ -831,7 +906,7 @@ reset values read                           ``regs``, ``reset_mid``, ``random_in
 commit with carriers                        CFR tests, ``commit``, ``params``
 commit with no carrier enabled              ``commit``
 shadow write refused while COMMIT_PEND      every commit
-write refused: <reason>                     ``regs``, ``commit``, ``coef``
+write refused: <reason>                     ``regs``, ``commit``, ``coef``, ``adapt_host``
 read refused: <reason>                      ``regs``, ``coef``, ``params``
 coefficient bank loaded, host swap          ``coef``, ``bypass``, ``params``
 bypass on and off in traffic                ``bypass``, ``limiter``
@@ -876,12 +951,6 @@ step halvings at the cap                    ``adapt_halve``
 reset in capture, alignment, Gram build,    ``reset_adapt``
 solve, candidate write, evaluation pair
 adaptation from scratch after a reset       ``reset_adapt``
-reference capture rejected for a gap        ``adapt_gap``, ``adapt_release``
-CFR change inside the released interval:    ``adapt_release``
-raise, weight, commit
-delay at its upper limit and at its lower   ``adapt_delay``
-limit
-step on a rank-deficient Gram matrix        ``adapt_solve``
 bypass inside a Gram capture and inside     ``adapt_bypass``
 an evaluation capture
 CAP_DATA read back-to-back as the engine    ``adapt_capread``
@@ -890,6 +959,36 @@ capture with four interpolation passes,     ``adapt_passes``
 delay step clamped downward
 stream transfer, underflow, gap run          ``vl_axis_chk`` cover properties
 APB read, write, errors, strobes, no idle    ``vl_apb_chk`` cover properties
+==========================================  ===================================================
+
+The testbench counts further names that ``dv/cover_points.txt`` does not
+list, so ``make coverage`` does not hold them. They are listed below.
+
+==========================================  ===================================================
+Counted name                                Counted by
+==========================================  ===================================================
+identity coefficients with no valid pulse,  ``passthrough``
+bypass with all carriers disabled
+weight seeded at a commit, weight kept at   CFR and fair-share tests
+a commit
+commit discards a pending update            ``fsc_retune``
+weight update decided, threshold raised,    fair-share tests
+threshold lowered
+silent carrier left out                     ``fsc_silent``
+generators exhausted under threshold        ``fsc_cluster``
+control
+retune during a capture                     ``fsc_retune``
+adaptation on fresh symbols                 ``adapt_fresh``
+adaptation on a narrow off-centre carrier   ``adapt_narrow``
+restore without a judgement: <case>         ``adapt_restore``
+collision: <request> with <event>           ``adapt_collide``
+reference capture rejected for a gap        ``adapt_release``
+CFR change inside the released interval:    ``adapt_release``
+raise, weight, commit
+delay at its upper limit, delay at its      ``adapt_delay``
+lower limit
+step on a rank-deficient Gram matrix        ``adapt_solve``
+failed solve                                ``adapt_solve``, only as a failure
 ==========================================  ===================================================
 
 The counter overflow at ``0x7FFFFFFF`` is not reached, and a shadow write
@@ -916,6 +1015,18 @@ section 7. A test starts as soon as the Verilator build of its parameters is
 done. Both call ``dv/run_tests.py``, which runs every test in its own folder,
 checks its trace with the model, and ends with one line ``N passed, N
 failed``. The commands of the simulator come from ``tools/``.
+
+``make test`` first runs the self-tests of the reference model
+(``make test-model``) and the register header check (``make test-header``),
+then ``test-sim``, ``test-unit`` and ``test-verilator``. The header check
+compares every address, field position, counter index, engine state, reason
+code and reset field named in the Verilog register include with the macro of
+the same name in ``sw/vl_regs.h``, checks that every C shift names the lowest
+bit of its mask, and fails on a value it cannot read. It does not compare the
+C masks or whole reset words that have no counterpart in the include, the
+reset values and writable masks held in the register unit itself, or the
+access types, and nothing checks the register tables of the interface
+specification against either file.
 
 CI runs ``make lint``, ``elab``, ``test``, ``coverage``, ``formal``,
 ``mutants`` and ``mutants-prove`` in that order, each to its end, and adds up
@@ -1221,7 +1332,7 @@ The proofs leave out the following:
 9. Layout and equivalence
 =========================
 
-The full-size design holds about 655,000 cells after synthesis. A design past
+The full-size design holds 698,653 cells after ``make synth``. A design past
 40,000 cells is laid out unit by unit or at reduced sizes, so ``make pnr``
 lays it out unit by unit. Every unit is synthesized at the slow
 corner on its own, placed and routed by the stock OpenROAD flow on ASAP7 with
@@ -1321,3 +1432,74 @@ GDS is merged by the flow but not checked by a separate DRC or LVS deck,
 since the platform has none beyond the router's rules. The gate-level test
 of the synthesized netlist and the start-from-X check are separate targets
 (``make gls`` and ``make xstart``), which a release runs after ``make pnr``.
+
+10. Mutants
+===========
+
+The mutants are deliberate test bugs. Each row of ``dv/mutants.tsv`` is a
+one-line fault in the RTL, kept as the old and the new text of that line,
+with the test that must catch it. ``make mutants`` applies each row to its own
+copy of the tree under ``build/mutants`` and runs the row's test there. No
+mutant is ever applied to the product RTL, and no switch in the design
+selects one. A row whose test is ``unit:TOP`` runs the unit testbench ``TOP``
+through ``make test-unit``.
+
+The rows were drawn by ``scripts/mutants.py draw`` with ``shuf`` over the
+lines of every unit, half in control logic and half in datapath logic, with
+one fault a line from a fixed list of operators. Rows are only appended, and
+a row leaves the table only when it does not build or its line is gone, which
+is why M10 and M30 are missing. When edits above a line move it, the run
+follows the old text as long as it is unique in the file. The rows are listed
+below, with the line numbers of the present RTL.
+
+====  ======================  =====  ========  ====================  =========================  ===========
+Row   File                    Line   Kind      Fault                 Test                       Run
+====  ======================  =====  ========  ====================  =========================  ===========
+M01   ``vl_pk.v``             473    control   ``&`` to ``|``        ``recommit``               yes
+M02   ``vl_pk.v``             436    control   ``-`` to ``+``        ``cluster``                yes
+M03   ``vl_pk.v``             276    data      ``>`` to ``>=``       ``thresh_edge``            yes
+M04   ``vl_pk.v``             477    data      ``&`` to ``|``        ``cluster``                yes
+M05   ``vl_cpg.v``            433    control   ``1'b1`` to ``1'b0``  ``cfr8``                   yes
+M06   ``vl_cpg.v``            306    control   ``&&`` to ``||``      ``recommit``               yes
+M07   ``vl_cpg.v``            512    data      ``-`` to ``+``        ``cfr8``                   yes
+M08   ``vl_cpg.v``            530    data      ``-`` to ``+``        ``cfr8``                   yes
+M09   ``vl_fsc.v``            167    control   ``+`` to ``-``        ``commit``                 waived
+M11   ``vl_fsc_synth.v``      121    control   ``==`` to ``!=``      ``cfr8``                   yes
+M12   ``vl_fsc_synth.v``      168    data      ``&&`` to ``||``      ``cfr8``                   yes
+M13   ``vl_act.v``            320    control   ``1'b0`` to ``1'b1``  ``coef``                   yes
+M14   ``vl_act.v``            345    control   ``+`` to ``-``        ``coef``                   waived
+M15   ``vl_act.v``            443    data      ``<`` to ``<=``       ``coef``                   yes
+M16   ``vl_act_lim.v``        65     control   ``&&`` to ``||``      ``limiter``                yes
+M17   ``vl_reg.v``            431    control   ``==`` to ``!=``      ``cfr8``                   yes
+M18   ``vl_reg.v``            372    control   ``&`` to ``|``        ``regs``                   yes
+M19   ``vl_reg.v``            619    data      ``<`` to ``<=``       ``regs``                   equivalent
+M20   ``vl_seq.v``            323    control   ``&`` to ``|``        ``underflow``              yes
+M21   ``vl_seq.v``            229    control   ``&`` to ``|``        ``coef``                   yes
+M22   ``vl_seq.v``            342    data      ``|`` to ``&``        ``cluster``                yes
+M23   ``vl_cap_rec.v``        196    control   ``+`` to ``-``        ``adapt_loop``             yes
+M24   ``vl_cap.v``            250    data      ``1'b1`` to ``1'b0``  ``adapt_loop``             yes
+M25   ``vl_cap_corr.v``       170    control   ``==`` to ``!=``      ``adapt_ord3``             yes
+M26   ``vl_cap_farrow.v``     204    control   ``1'b0`` to ``1'b1``  ``adapt_loop``             yes
+M27   ``vl_nwt_gram.v``       413    control   ``==`` to ``!=``      ``adapt_step``             yes
+M28   ``vl_nwt_gram.v``       253    data      ``+`` to ``-``        ``adapt_step``             yes
+M29   ``vl_nwt_solve_seq.v``  472    control   ``==`` to ``!=``      ``adapt_step``             yes
+M31   ``vl_nwt.v``            201    control   ``1'b1`` to ``1'b0``  ``unit:vl_nwt_tb``         yes
+M32   ``vl_fsc_meas.v``       237    control   ``==`` to ``!=``      ``unit:vl_fsc_meas_tb``    yes
+M33   ``vl_fsc_meas.v``       238    data      ``==`` to ``!=``      ``unit:vl_fsc_meas_tb``    yes
+M34   ``vl_fsc_ctl.v``        510    control   ``==`` to ``!=``      ``unit:vl_fsc_ctl_tb``     yes
+M35   ``vl_fsc_ctl.v``        281    data      ``1'b0`` to ``1'b1``  ``unit:vl_fsc_ctl_tb``     yes
+M36   ``vl_fsc_weight.v``     159    control   ``!`` removed         ``fsc_car2``               yes
+M37   ``vl_fsc_weight.v``     138    data      ``-`` to ``+``        ``fsc_enable``             yes
+M38   ``vl_fsc.v``            141    control   ``==`` to ``!=``      ``fsc_update_once``        yes
+M39   ``vl_fsc.v``            310    data      ``1'b1`` to ``1'b0``  ``fsc_update_once``        yes
+====  ======================  =====  ========  ====================  =========================  ===========
+
+A row is killed when its test fails, the cycle watchdog of the testbench
+included. A build error, a wall-clock time-out, or an old text that is no
+longer one line of the file is never a kill, and ``make mutants`` then fails.
+Rows marked waived or equivalent in ``dv/mutants_disposition.tsv`` are not
+run, and the file gives the reason for each. M09 and M14 are waived, because
+no port can show the change (a drain delay of 511 instead of 512 cycles, and
+a basis refill count after reset that invalid slots flush anyway). M19 only
+adds a byte lane outside the 32-bit strobe mask, and ``make mutants-prove``
+proves it equivalent to the original register unit with eqy.
