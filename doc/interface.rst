@@ -887,9 +887,10 @@ Addr     Name          Access  Reset         Fields
 frame start that applies it, or until a commit discards it.
 ``FRAME_LOG2`` and ``WINDOW`` are stored clamped to their ranges, so a read
 returns the value in use. Every other field reads back as written, and the
-floor of ``LAMBDA`` is applied where the value is used. ``CFR_EFF`` bit 20 is set when the context of the
-current slot is active. The reset value of ``STATE`` shows bank 0 active and
-committed.
+floor of ``LAMBDA`` is applied where the value is used. ``CFR_EFF`` bit 20
+is set when the context of the current slot is active. The reset value of
+``STATE`` shows bank 0 active and committed. ``BUILD`` reads 0x0000C478 in the
+default build. The iteration count of ``ADP_STAT`` stops at 255.
 
 8.2 Event counters
 ------------------
@@ -965,14 +966,18 @@ in [15:0] and Q in [31:16], and then increments the index. Raw feedback
 samples are sign-extended from 14 bits. The memories hold ``CAP_DEPTH + 8``
 (``u`` and aligned feedback) and ``CAP_DEPTH + 88`` (raw feedback) samples.
 An index beyond them and memory select 3 read zero, and their contents are
-not defined after reset. ``CAP_DATA`` reads return ``pslverr`` while the engine is not idle.
+not defined after reset. A ``CAP_DATA`` read returns ``pslverr`` when the
+engine is not idle in its setup cycle. The read is issued to the capture unit
+in that cycle, so it is judged one cycle earlier than the refusable writes of
+section 2.5, and a refused read leaves the index unchanged.
 
 8.6 Step window
 ---------------
 
 The solved step ``delta[p]`` of the last Newton step is at
 ``0x900 + 8*p`` (real part) and ``0x904 + 8*p`` (imaginary part), binary32,
-for ``p = 0 .. K*M-1``. Reads return ``pslverr`` while the engine is not idle.
+for ``p = 0 .. K*M-1``. A read returns ``pslverr`` when the engine is not
+idle in its first access cycle.
 Other addresses from 0x900 to 0xAFC are unmapped.
 
 9. Requests that meet
