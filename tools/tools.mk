@@ -39,6 +39,8 @@ GLS_SIM_OPTIONS  = -nospecify --timescale 1ns/1ps \
                    $(foreach model,$(GLS_CELL_MODELS),-v $(model)) $(abspath $(GLS_NETLIST))
 GLS_SIM_TEMPLATE = $(SIM_TEMPLATE) $(GLS_SIM_OPTIONS)
 XSTART_SIM       = poppy sim $(GLS_SIM_OPTIONS) -f dv/gate/vl_xstart_tb.f --top vl_xstart_tb --seed 1
+
+# ----------------------------------------------------------------------------
 # Layout and equivalence of one unit
 # ----------------------------------------------------------------------------
 # Arguments: OUT UNIT SIZE THREADS [NAME=VALUE ...]
