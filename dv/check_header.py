@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 # =============================================================================
-# check_header.py : compare the C register header with vl_regmap.vh
+# check_header.py : compare the C register header with the register RTL
 # =============================================================================
-"""Compare the C register header with the Verilog register include."""
+"""Compare the C register header with the register include and unit."""
 
 import argparse
 import re
@@ -13,11 +13,27 @@ ROOT = Path(__file__).resolve().parent.parent
 
 VERILOG_PARAM = re.compile(
     r"localparam\s+(?:integer\s+|\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
+VERILOG_RANGE = re.compile(r"localparam\s+\[(\d+):0\]\s*(\w+)\s*=")
 VERILOG_BASED = re.compile(r"^(\d*)'([hdbo])([0-9a-fA-F_xXzZ]+)$")
 C_DEFINE = re.compile(r"^\s*#\s*define\s+(\w+)(\(?)\s*(.*)$")
 C_LITERAL = re.compile(r"^\(?\s*(0[xX][0-9a-fA-F]+|\d+)[uUlL]*\s*\)?$")
 
 RADIX = {"h": 16, "d": 10, "b": 2, "o": 8}
+
+# C register reset word and the register unit's reset word of the same register
+RESET_WORDS = [
+    ("VL_RESET_FRAME", "REG_FRAME_RESET"),
+    ("VL_RESET_CFR_CFG", "REG_CFR_CFG_RESET"),
+    ("VL_RESET_LIM_CFG", "REG_LIM_CFG_RESET"),
+    ("VL_RESET_FSC_CFG", "REG_FSC_CFG_RESET"),
+    ("VL_RESET_FSC_THR", "REG_FSC_THR_RESET"),
+    ("VL_RESET_FSC_GUARD", "REG_FSC_GUARD_RESET"),
+    ("VL_RESET_ADP_CFG", "REG_ADP_CFG_RESET"),
+    ("VL_RESET_ADP_LAMBDA", "REG_LAMBDA_RESET"),
+    ("VL_RESET_ADP_SCHED", "REG_SCHED_RESET"),
+    ("VL_RESET_CAP_CFG", "REG_CAP_CFG_RESET"),
+    ("VL_RESET_CAP_QUAL", "REG_CAP_QUAL_RESET"),
+]
 
 # C register reset word, C field mask, Verilog field reset value
 RESET_FIELDS = [
@@ -50,6 +66,59 @@ def read_verilog(path):
     for name, value in VERILOG_PARAM.findall(text):
         params[name] = verilog_value(value)
     return params
+
+
+def read_widths(path):
+    text = re.sub(r"//[^\n]*", "", path.read_text())
+    return {name: int(msb) + 1 for msb, name in VERILOG_RANGE.findall(text)}
+
+
+def concat_value(text, values, widths):
+    """Value of a concatenation of sized literals and named localparams."""
+    match = re.fullmatch(r"\{(.*)\}", text.strip(), flags=re.S)
+    if not match:
+        return None
+    value = 0
+    for part in match.group(1).split(","):
+        part = part.strip()
+        sized = VERILOG_BASED.match(part)
+        if sized and sized.group(1):
+            width, seen = int(sized.group(1)), verilog_value(part)
+        elif part in values and part in widths:
+            width, seen = widths[part], values[part]
+        else:
+            return None
+        if seen is None:
+            return None
+        value = (value << width) | (seen & ((1 << width) - 1))
+    return value
+
+
+def read_verilog_text(path):
+    text = re.sub(r"//[^\n]*", "", path.read_text())
+    return VERILOG_PARAM.findall(text)
+
+
+def read_reset_words(path, include):
+    """Reset words of the register unit, whose parts may name the include."""
+    values = read_verilog(include)
+    widths = read_widths(include)
+    words = {}
+    for name, text in read_verilog_text(path):
+        if name.endswith("_RESET"):
+            seen = verilog_value(text)
+            words[name] = seen if seen is not None else concat_value(text, values, widths)
+    return words
+
+
+def compare_reset_words(words, c_header):
+    differences = []
+    for c_name, v_name in RESET_WORDS:
+        if words.get(v_name) is None or c_header.get(c_name) is None:
+            differences.append(f"{c_name}: cannot compare with {v_name}")
+        elif words[v_name] != c_header[c_name]:
+            differences.append(f"{c_name}: {c_header[c_name]:#010x}, register unit {words[v_name]:#010x}")
+    return differences
 
 
 def read_c(path):
@@ -119,6 +188,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--verilog", type=Path, default=ROOT / "rtl/include/vl_regmap.vh")
     parser.add_argument("--header", type=Path, default=ROOT / "sw/vl_regs.h")
+    parser.add_argument("--unit", type=Path, default=ROOT / "rtl/units/vl_reg.v")
     args = parser.parse_args()
 
     verilog = read_verilog(args.verilog)
@@ -127,10 +197,13 @@ def main():
         print("check_header: no definitions found")
         return 1
 
-    differences = compare(verilog, c_header) + field_layout(c_header)
+    words = read_reset_words(args.unit, args.verilog)
+    differences = (compare(verilog, c_header) + field_layout(c_header) +
+                   compare_reset_words(words, c_header))
     for line in differences:
         print(line)
-    print(f"check_header: {len(verilog)} values compared, {len(differences)} differences")
+    compared = len(verilog) + len(RESET_WORDS)
+    print(f"check_header: {compared} values compared, {len(differences)} differences")
     return 1 if differences else 0
 
 
