@@ -1021,12 +1021,13 @@ failed``. The commands of the simulator come from ``tools/``.
 then ``test-sim``, ``test-unit`` and ``test-verilator``. The header check
 compares every address, field position, counter index, engine state, reason
 code and reset field named in the Verilog register include with the macro of
-the same name in ``sw/vl_regs.h``, checks that every C shift names the lowest
-bit of its mask, and fails on a value it cannot read. It does not compare the
-C masks or whole reset words that have no counterpart in the include, the
-reset values and writable masks held in the register unit itself, or the
-access types, and nothing checks the register tables of the interface
-specification against either file.
+the same name in ``sw/vl_regs.h``, and the reset word of each RW register
+with a nonzero reset with the one the register unit loads. It also checks
+that every C shift names the lowest bit of its mask, and it fails on a value
+it cannot read. It does not compare the C field masks with the writable bits
+of the register unit, the access types, or the reset words that are zero.
+Nothing checks the register tables of the interface specification against
+either file.
 
 CI runs ``make lint``, ``elab``, ``test``, ``coverage``, ``formal``,
 ``mutants`` and ``mutants-prove`` in that order, each to its end, and adds up
