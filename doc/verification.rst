@@ -1025,7 +1025,8 @@ the same name in ``sw/vl_regs.h``, and the reset word of each RW register
 with a nonzero reset with the one the register unit loads. It also checks
 that every C shift names the lowest bit of its mask, and it fails on a value
 it cannot read. It does not compare the C field masks with the writable bits
-of the register unit, the access types, or the reset words that are zero.
+of the register unit, the access types, or the reset words given for
+``CFR_EFF``, ``STATUS``, ``IRQ_EN`` and ``STATE``.
 Nothing checks the register tables of the interface specification against
 either file.
 
