@@ -603,15 +603,16 @@ Test                Stimulus and checks
                     at least 2 dB better than the identity set. ``+FULL`` gives the target
                     runs of ``dv/cases/targets.txt``.
 ``adapt_narrow``    One QPSK carrier of 9.6 Msym/s at 28.8 MHz on fresh symbols, with the
-                    pulse shaped over 32 symbols each side. Up to eight judged trials,
-                    stopping at the first window at or below -45 dBc, which must be reached.
+                    pulse shaped over 32 symbols each side and CFR off. Up to eight judged
+                    trials, stopping at the first window at or below -45 dBc, which must be
+                    reached.
 ``adapt_restore``   A noise burst first forces one judged rollback (``h`` 1, ``ROLLBACK`` 1,
                     ``RESTORE`` 0). Then, each time with a trial active: DPD bypass set,
                     ``ADAPT_EN`` cleared, a carrier commit, and a 3 dB drop of the stimulus
                     inside the pair. Each must count one ``RESTORE``, leave ``ROLLBACK`` and
                     ``h`` unchanged, end the trial and keep the committed bank and its
-                    set. The pair repeated after the power drop must follow the judgement
-                    rule.
+                    set. After the power drop the four powers read back must show a pair
+                    repeated for a drive change.
 ``adapt_collide``   ``CAP_DEPTH`` 1,024. A probe iteration finds the edges of five engine
                     events (candidate write, trial swap, accept, rollback and the freeze
                     rollback after ``ADAPT_EN`` is cleared) from back-to-back ``STATE``
