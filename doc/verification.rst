@@ -821,7 +821,10 @@ flag must match exactly, and each ``SHARE`` field must lie within 2 LSB of its
 expected value and be zero for a carrier that is not live. ``ctl_done`` must
 pulse once, at most 1,024 cycles after ``meas_done``. The vector groups are
 listed below. Each group reports one test per build, named after the group
-and the number of carriers.
+and the number of carriers (``random_n8``), except that ``one_carrier`` runs
+on the builds of 8 and 3 carriers and ``extremes`` on the build of 8 only.
+``vectors_read`` passes when more than 300 cases were read from the vector
+file.
 
 ================  ===============================================================================
 Group             Stimulus
@@ -845,9 +848,10 @@ Group             Stimulus
 ``extremes``      Sums of 2^47 - 1, zero and one, budgets of zero, one and 0xFFFF.
 ================  ===============================================================================
 
-Three directed cases follow the vectors: the reset values, a reset during an
-evaluation (outputs cleared and no ``ctl_done``), and an evaluation started in
-the first cycle after a reset.
+Three directed cases follow the vectors: the reset values
+(``reset_outputs``), a reset during an evaluation, with outputs cleared and no
+``ctl_done`` (``reset_mid_evaluation``), and an evaluation started in the
+first cycle after a reset (``first_cycle_after_reset``).
 
 4.5 Unit testbench of the share measurement
 -------------------------------------------
