@@ -34,8 +34,21 @@ module vl_ram_sp #(
       // =======================================================================
       // Flop array
       // =======================================================================
-      reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
-      reg [WIDTH-1:0] ram_rdata;
+      reg  [WIDTH-1:0] ram_mem      [0:DEPTH-1];
+      reg  [WIDTH-1:0] ram_rdata;
+      wire             ram_in_range;
+
+      // Read range
+      // An array short of a power of two reads zero past its last row, so
+      // that no x reaches the read port.
+      if (DEPTH < (1 << ADDR_W)) begin : g_rd_short
+        localparam integer RAM_LAST = DEPTH - 1;
+        localparam [ADDR_W-1:0] RAM_LAST_ADDR = RAM_LAST[ADDR_W-1:0];
+
+        assign ram_in_range = (addr <= RAM_LAST_ADDR);
+      end else begin : g_rd_full
+        assign ram_in_range = 1'b1;
+      end
 
       // A write cycle also reads, and returns the word before the write
       always @(posedge clk) begin
@@ -43,7 +56,11 @@ module vl_ram_sp #(
           if (we) begin
             ram_mem[addr] <= wdata;
           end
-          ram_rdata <= ram_mem[addr];
+          if (ram_in_range) begin
+            ram_rdata <= ram_mem[addr];
+          end else begin
+            ram_rdata <= {WIDTH{1'b0}};
+          end
         end
       end
 
