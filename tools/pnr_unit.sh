@@ -48,6 +48,14 @@ gatesyn --top "$unit" "${parameters[@]}" "${lib_args[@]}" --threads "$threads" \
   --sdc syn/vl_unit.sdc --same-polarity --stages "$check/in/stages" \
   -o "$out/$variant.v" -f rtl/vl_top.f > "$out/synth.log" 2>&1
 
+# A read past the end of an array is x in the reference, and the proof under
+# golden_x: free fails on it. The run stops before the layout.
+if grep -q 'SV-276' "$out/synth.log"; then
+  grep 'SV-276' "$out/synth.log" >&2
+  echo "pnr_unit.sh: $unit reads past the end of an array" >&2
+  exit 1
+fi
+
 # Layout
 # The netlist and constraints stand in for the flow's own synthesis, which
 # make is told to take as up to date.
