@@ -78,6 +78,13 @@ module vl_fsc_meas #(
   localparam integer MEAS_STEP_SQUARE = 7;  // steps 7..10, one operand each
   localparam integer MEAS_STEPS = 12;
 
+  // comb subtrahend, one-hot over the history registers
+  localparam integer MEAS_HIST_SEL = 3;
+  localparam [MEAS_HIST_SEL-1:0] MEAS_SEL_NONE = 3'b000;
+  localparam [MEAS_HIST_SEL-1:0] MEAS_SEL_HIST1 = 3'b001;
+  localparam [MEAS_HIST_SEL-1:0] MEAS_SEL_HIST2 = 3'b010;
+  localparam [MEAS_HIST_SEL-1:0] MEAS_SEL_HIST3 = 3'b100;
+
   // ---------------------------------------------------------------------------
   // Frame lead
   // ---------------------------------------------------------------------------
@@ -389,11 +396,19 @@ module vl_fsc_meas #(
       // -----------------------------------------------------------------------
       // Decimated output of the carrier
       // -----------------------------------------------------------------------
-      reg                  meas_fresh;
-      reg                  meas_ev_first;
-      reg                  meas_ev_count;
-      reg [MEAS_CLS_W-1:0] meas_ev_class;
-      reg [MEAS_STEPS-1:0] meas_step;
+      reg                   meas_fresh;
+      reg                   meas_ev_first;
+      reg                   meas_ev_count;
+      reg  [MEAS_CLS_W-1:0] meas_ev_class;
+      reg  [MEAS_STEPS-1:0] meas_step;
+
+      wire                  meas_step_start;
+      wire                  meas_ev_first_next;
+      wire [MEAS_STEPS-1:0] meas_step_next;
+
+      assign meas_step_start    = meas_dec_pipe[7] && !meas_first_pipe[8];
+      assign meas_step_next     = {meas_step[MEAS_STEPS-2:0], meas_step_start};
+      assign meas_ev_first_next = meas_step_start ? meas_fresh : meas_ev_first;
 
       // The comb history is cleared by the frame's first slot reaching stage
       // 8, so the frame's first output sees zeros before it.
@@ -415,7 +430,7 @@ module vl_fsc_meas #(
                              (meas_old_s8 ? meas_car_enable_prev : meas_car_enable);
           end
 
-          meas_step <= {meas_step[MEAS_STEPS-2:0], meas_dec_pipe[7] && !meas_first_pipe[8]};
+          meas_step <= meas_step_next;
         end
       end
 
@@ -492,6 +507,43 @@ module vl_fsc_meas #(
           meas_i3_hi <= meas_i3_hi_base + meas_i2_hi + {{(MEAS_HALF_W - 1) {1'b0}}, meas_i3_carry};
         end
 
+        // The comb enables and selects are decoded a cycle early from the next
+        // step word, and every channel keeps its own copy, because one step bit
+        // driving all four channels missed the clock. The copies are kept apart
+        // in synthesis, which would otherwise join the equal registers.
+        (* keep *)reg                     meas_load_lo;
+        (* keep *)reg [MEAS_STEP_SCALE:0] meas_ch_step;
+        (* keep *)reg                     meas_lo_step;
+        (* keep *)reg                     meas_hi_step;
+        (* keep *)reg [MEAS_HIST_SEL-1:0] meas_lo_sel;
+        (* keep *)reg [MEAS_HIST_SEL-1:0] meas_hi_sel;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            meas_load_lo <= 1'b0;
+            meas_ch_step <= {(MEAS_STEP_SCALE + 1) {1'b0}};
+            meas_lo_step <= 1'b0;
+            meas_hi_step <= 1'b0;
+            meas_lo_sel  <= MEAS_SEL_HIST3;
+            meas_hi_sel  <= MEAS_SEL_HIST3;
+          end else begin
+            meas_load_lo <= meas_dec_pipe[6];
+            meas_ch_step <= meas_step_next[MEAS_STEP_SCALE:0];
+            meas_lo_step <= meas_step_next[0] || meas_step_next[2] || meas_step_next[4];
+            meas_hi_step <= meas_step_next[1] || meas_step_next[3] || meas_step_next[5];
+
+            if (meas_ev_first_next) meas_lo_sel <= MEAS_SEL_NONE;
+            else if (meas_step_next[0]) meas_lo_sel <= MEAS_SEL_HIST1;
+            else if (meas_step_next[2]) meas_lo_sel <= MEAS_SEL_HIST2;
+            else meas_lo_sel <= MEAS_SEL_HIST3;
+
+            if (meas_ev_first_next) meas_hi_sel <= MEAS_SEL_NONE;
+            else if (meas_step_next[1]) meas_hi_sel <= MEAS_SEL_HIST1;
+            else if (meas_step_next[3]) meas_hi_sel <= MEAS_SEL_HIST2;
+            else meas_hi_sel <= MEAS_SEL_HIST3;
+          end
+        end
+
         // Serial combs at the decimated rate. The work register takes the
         // integrator output and is turned into C1, C2 and C3 in place, one
         // half per cycle, while each history register takes the old value.
@@ -510,37 +562,30 @@ module vl_fsc_meas #(
         wire [MEAS_HALF_W-1:0] meas_comb_hi;
         wire [MEAS_HALF_W-1:0] meas_sub_lo;
         wire [MEAS_HALF_W-1:0] meas_sub_hi;
-        wire [MEAS_HALF_W-1:0] meas_hist_lo;
-        wire [MEAS_HALF_W-1:0] meas_hist_hi;
-        wire                   meas_lo_step;
-        wire                   meas_hi_step;
 
-        assign meas_lo_step = meas_step[0] || meas_step[2] || meas_step[4];
-        assign meas_hi_step = meas_step[1] || meas_step[3] || meas_step[5];
-        assign meas_hist_lo = meas_step[0] ? meas_hist1_lo :
-                              meas_step[2] ? meas_hist2_lo : meas_hist3_lo;
-        assign meas_hist_hi = meas_step[1] ? meas_hist1_hi :
-                              meas_step[3] ? meas_hist2_hi : meas_hist3_hi;
-
-        assign meas_sub_lo = meas_ev_first ? {MEAS_HALF_W{1'b0}} : meas_hist_lo;
-        assign meas_sub_hi = meas_ev_first ? {MEAS_HALF_W{1'b0}} : meas_hist_hi;
+        assign meas_sub_lo = ({MEAS_HALF_W{meas_lo_sel[0]}} & meas_hist1_lo) |
+                             ({MEAS_HALF_W{meas_lo_sel[1]}} & meas_hist2_lo) |
+                             ({MEAS_HALF_W{meas_lo_sel[2]}} & meas_hist3_lo);
+        assign meas_sub_hi = ({MEAS_HALF_W{meas_hi_sel[0]}} & meas_hist1_hi) |
+                             ({MEAS_HALF_W{meas_hi_sel[1]}} & meas_hist2_hi) |
+                             ({MEAS_HALF_W{meas_hi_sel[2]}} & meas_hist3_hi);
         assign meas_comb_lo = {1'b0, meas_work_lo} - {1'b0, meas_sub_lo};
         assign meas_comb_hi = meas_work_hi - meas_sub_hi -
                               {{(MEAS_HALF_W - 1) {1'b0}}, meas_borrow};
 
         always @(posedge clk) begin
-          if (meas_dec_pipe[7]) meas_work_lo <= meas_i3_lo;
+          if (meas_load_lo) meas_work_lo <= meas_i3_lo;
           else if (meas_lo_step) {meas_borrow, meas_work_lo} <= meas_comb_lo;
 
-          if (meas_step[MEAS_STEP_COMB]) meas_work_hi <= meas_i3_hi;
+          if (meas_ch_step[MEAS_STEP_COMB]) meas_work_hi <= meas_i3_hi;
           else if (meas_hi_step) meas_work_hi <= meas_comb_hi;
 
-          if (meas_step[0]) meas_hist1_lo <= meas_work_lo;
-          if (meas_step[1]) meas_hist1_hi <= meas_work_hi;
-          if (meas_step[2]) meas_hist2_lo <= meas_work_lo;
-          if (meas_step[3]) meas_hist2_hi <= meas_work_hi;
-          if (meas_step[4]) meas_hist3_lo <= meas_work_lo;
-          if (meas_step[5]) meas_hist3_hi <= meas_work_hi;
+          if (meas_ch_step[0]) meas_hist1_lo <= meas_work_lo;
+          if (meas_ch_step[1]) meas_hist1_hi <= meas_work_hi;
+          if (meas_ch_step[2]) meas_hist2_lo <= meas_work_lo;
+          if (meas_ch_step[3]) meas_hist2_hi <= meas_work_hi;
+          if (meas_ch_step[4]) meas_hist3_lo <= meas_work_lo;
+          if (meas_ch_step[5]) meas_hist3_hi <= meas_work_hi;
         end
 
         // Scale to the per-sample level and saturate
@@ -559,7 +604,7 @@ module vl_fsc_meas #(
         end
 
         always @(posedge clk) begin
-          if (meas_step[MEAS_STEP_SCALE]) meas_out_s <= meas_scaled;
+          if (meas_ch_step[MEAS_STEP_SCALE]) meas_out_s <= meas_scaled;
         end
 
         assign meas_out[VL_SAMPLE_W*ch+:VL_SAMPLE_W] = meas_out_s;
