@@ -177,7 +177,8 @@ module vl_cpg (
 
       // Partial products
       reg                             cpg_valid_s2;
-      reg                             cpg_conj_s2;
+      (* keep *)reg                             cpg_conj_i_s2;
+      (* keep *)reg                             cpg_conj_q_s2;
       reg signed  [   CPG_PROD_W-1:0] cpg_prod_ii_s2;
       reg signed  [   CPG_PROD_W-1:0] cpg_prod_qq_s2;
       reg signed  [   CPG_PROD_W-1:0] cpg_prod_iq_s2;
@@ -259,18 +260,19 @@ module vl_cpg (
         cpg_prod_qq_s2 <= cpg_exc_q_s1 * cpg_tap_q_s1;
         cpg_prod_iq_s2 <= cpg_exc_i_s1 * cpg_tap_q_s1;
         cpg_prod_qi_s2 <= cpg_exc_q_s1 * cpg_tap_i_s1;
-        cpg_conj_s2    <= cpg_conj_s1;
+        cpg_conj_i_s2  <= cpg_conj_s1;
+        cpg_conj_q_s2  <= cpg_conj_s1;
       end
 
-      // Stage 3: add or subtract, conjugate taps flip the tap Q sign
+      // Stage 3: add or subtract, conjugate taps flip the tap Q sign. Each sum
+      // reads its own copy of the conjugate flag, because one flag driving both
+      // adders missed the clock. Synthesis would otherwise join the copies.
       always @(posedge clk) begin
-        if (cpg_conj_s2) begin
-          cpg_complex_i_s3 <= cpg_prod_ii_s2 + cpg_prod_qq_s2;
-          cpg_complex_q_s3 <= cpg_prod_qi_s2 - cpg_prod_iq_s2;
-        end else begin
-          cpg_complex_i_s3 <= cpg_prod_ii_s2 - cpg_prod_qq_s2;
-          cpg_complex_q_s3 <= cpg_prod_qi_s2 + cpg_prod_iq_s2;
-        end
+        if (cpg_conj_i_s2) cpg_complex_i_s3 <= cpg_prod_ii_s2 + cpg_prod_qq_s2;
+        else cpg_complex_i_s3 <= cpg_prod_ii_s2 - cpg_prod_qq_s2;
+
+        if (cpg_conj_q_s2) cpg_complex_q_s3 <= cpg_prod_qi_s2 - cpg_prod_iq_s2;
+        else cpg_complex_q_s3 <= cpg_prod_qi_s2 + cpg_prod_iq_s2;
       end
 
       // Stage 4: round to the sample scale
