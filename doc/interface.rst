@@ -1137,6 +1137,8 @@ the evaluation from the new sums) with the per-carrier flags ``ctl_live``,
 ``ctl_silent``, ``ctl_over_share``, the summary flags ``ctl_over_budget``
 (a live carrier over its raise level) and ``ctl_margin`` (every live carrier
 at or below its lower level), and the ``SHARE`` values ``ctl_share``. It reads
-``FSC_GUARD`` while it evaluates. ``vl_fsc`` decides
+``FSC_GUARD`` while it evaluates. Inside it, ``vl_fsc_ctl_issue`` selects
+the operands of each phase and ``vl_fsc_ctl_fp`` holds the binary32
+pipelines and the truncation of ``SHARE``. ``vl_fsc`` decides
 whether the frame is used, steps and normalizes the weights, updates ``O``,
 and starts the synthesis.
