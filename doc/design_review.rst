@@ -218,9 +218,45 @@ R4-17   Actuator coefficient and tap registers each   medium     The cross produ
         fed two term products, 137 ps short                      coefficient set and the older taps, and a       ``params_ord3``, ``params_ord9``,
                                                                  bound assertion checks the coefficient copy     ``params_mem1``, ``params_mem6``,
                                                                                                                  ``adapt_step``
-R4-18   The reciprocal square root of the fair-share  medium     None yet. Listed as a known issue after two     ``make synth``
-        control unit and single-stage 16x16 products             rounds of fixes
+R4-18   The reciprocal square root of the fair-share  medium     Met by the build period and fan-out limit of    ``make synth``
+        control unit and single-stage 16x16 products             R5-1, with the two path fixes R5-2 and R5-3
         still miss the slow corner, by up to 284 ps
         before repair, on the multipliers' own
         select nets
+======  ============================================  =========  ==============================================  ==========================================
+
+5. Release review
+======  ============================================  =========  ==============================================  ==========================================
+ID      Failing case                                  Severity   Fix                                             Test or run
+======  ============================================  =========  ==============================================  ==========================================
+R5-1    Synthesis sized the single-stage 16x16        high       The top is built for 1,750 ps under a fan-out   ``make synth`` (+102.6 ps), ``make gls``,
+        products to its own estimate of the layout,              limit of 16, while every report and the         ``make xstart``
+        which counts on repair buffers, so the slack             verdict stay timed at the 2,083 ps clock
+        before repair missed by up to 284 ps (R4-18)
+R5-2    The fair-share measurement's step bit drove   medium     Each channel registers its own enables and      ``make synth``, ``vl_fsc_meas_tb``,
+        the comb enables and history selects of all              one-hot selects, decoded a cycle early from     ``fsc_share``, ``fsc_enable``,
+        four channels, 78 ps short at the 1,750 ps               the next step word, at unchanged latency        ``fsc_retune``, ``fsc_papr``,
+        build                                                                                                    ``fsc_car3``, ``fsc_update_once``
+R5-3    The pulse generators' conjugate flag drove    low        One copy of the flag for each sum               ``make synth``, ``cfr1``, ``cfr8``,
+        both complex adders, 27 ps short at the                                                                  ``cluster``, ``recommit``, ``thresh_edge``
+        1,750 ps build
+R5-4    A read past row 27 of a 28-row flop RAM was   medium     The RAM wrappers read zero past the last row    ``make pnr`` (``vl_nwt`` proved),
+        x in the reference (the step window at p =               of an array whose depth is not a power of two,  ``vl_nwt_tb``, ``regs``, ``adapt_step``,
+        28 to 31 among them), so the proof of the                and a unit's layout run stops if synthesis      ``adapt_solve``
+        routed ``vl_nwt`` could not pass and left                warns of such a read
+        29,681 points undecided
+R5-5    The fair-share control unit held 744 lines    low        Split into ``vl_fsc_ctl``,                      ``vl_fsc_ctl_tb`` (log unchanged), seven
+        of logic, past the limit of about 600                    ``vl_fsc_ctl_issue`` (operand select) and       ``fsc_`` traces byte-identical, mutants
+                                                                 ``vl_fsc_ctl_fp`` (binary32 pipelines), with    M34 and M35
+                                                                 no register moved
+R5-6    No test mixed traffic, host requests, resets  medium     Test added                                      ``soak`` (2,217,560 samples, 3 trials
+        and adaptation over a long run, so a hang or                                                             judged, seeds 189 and 4242 and four more)
+        a corruption between features could pass
+R5-7    The formal run passed an empty proof list as  low        An empty list fails, and the proof creates the  ``make formal``, ``make mutants-prove``
+        0 passed, 0 failed, and a mutant proof                   folder of any file under ``rtl``
+        crashed on a file outside the unit folder
+R5-8    The header check left out the reset words of  low        The 11 nonzero reset words are compared         ``make test-header`` (138 values)
+        the read-write registers
+R5-9    The README gave no prerequisites and no way   low        Both added (``make test-sim ONLY=...``)         a clean clone with an empty HOME: ``make
+        to run one test                                                                                          lint``, ``make elab``, one test
 ======  ============================================  =========  ==============================================  ==========================================
