@@ -43,6 +43,13 @@ export GDS_ALLOW_EMPTY     = fake.*
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION    ?= 45
+
+# At 45 % the macro placer set two pulse store macros of vl_cpg 2.1 um apart,
+# and the router left 380 spacing violations on M4 at their pins. At 40 % the
+# unit routes clean.
+ifeq ($(UNIT),vl_cpg)
+export CORE_UTILIZATION    = 40
+endif
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       ?= 0.60
