@@ -190,8 +190,8 @@ R4-9    The class-0 prototype falls only 13 dB at     medium     Kaiser window o
                                                                  listed
 R4-10   A step of 0.5 left the weakly excited         medium     ``MU`` resets to 1.0 (section 8.1). The         ``adapt_fresh_full``,
         high-order directions short, so the window               remaining scatter of about 1.4 dB between       ``adapt_fresh_full2``,
-        right after a 0.5 dB drift read -44.7 dBc                windows belongs to the measurement              ``adapt_fresh_long`` (known failure at
-                                                                                                                 -44.77 dBc)
+        right after a 0.5 dB drift read -44.7 dBc                windows belongs to the measurement              ``adapt_fresh_long`` (-45.34 dBc at the
+                                                                                                                 drift)
 R4-11   Four-pass captures and a rollback took        high       After a rollback the kept step is written       ``iter_cycles``, ``iter_cycles_short``,
         276,348 cycles between ``ITER`` advances                 again with the new ``h``, without a capture or  ``iter_cycles_passes``, ``vl_nwt_tb``
                                                                  solve (section 7.5)                             (``kept_step``)
