@@ -226,6 +226,12 @@ R4-18   The reciprocal square root of the fair-share  medium     Met by the buil
 ======  ============================================  =========  ==============================================  ==========================================
 
 5. Release review
+=================
+
+A reading of the synthesis and equivalence reports, a trial of the README on
+a clean clone and a long mixed run found the cases below. None changes the
+behaviour at the ports.
+
 ======  ============================================  =========  ==============================================  ==========================================
 ID      Failing case                                  Severity   Fix                                             Test or run
 ======  ============================================  =========  ==============================================  ==========================================
