@@ -1371,7 +1371,7 @@ the synthesis, layout and equivalence tools come from ``tools/``.
 Each unit is laid out once, at the parameters of the default build
 (``NUM_CARRIERS`` 8, ``DPD_ORDER`` 7, ``DPD_MEMORY`` 4, ``CAP_DEPTH``
 4,096). No unit needs a reduced size, because the largest one, ``vl_nwt``,
-routes in one run on three cores. The two passes of the CFR use the same
+routes in one run on two cores. The two passes of the CFR use the same
 ``vl_pk`` and ``vl_cpg`` with the same parameters, so one layout of each
 stands for both. The units are listed below with their cells after the
 synthesis step of ``make pnr``.
@@ -1380,20 +1380,20 @@ synthesis step of ``make pnr``.
 Unit        Size        Cells after       Widest datapath laid out
                         synthesis
 ==========  ==========  ================  =================================
-``vl_reg``  default     5,318             APB read multiplexer over every
+``vl_reg``  default     5,651             APB read multiplexer over every
                                           register and window
-``vl_seq``  default     8,262             binary32 multiply of the
+``vl_seq``  default     8,265             binary32 multiply of the
                                           evaluation pair
 ``vl_pk``   default     12,093            magnitude and rotation CORDICs
-``vl_cpg``  default     66,433            six 16x16 complex pulse products
+``vl_cpg``  default     66,553            six 16x16 complex pulse products
                                           and the subtraction sum
-``vl_act``  default     95,881            28 complex MACs and the limiter
-``vl_cap``  default     97,020            64-lag correlation and the gain
+``vl_act``  default     101,425           28 complex MACs and the limiter
+``vl_cap``  default     100,827           64-lag correlation and the gain
                                           fit products
-``vl_fsc``  default     126,058           eight-carrier downmix and CIC,
+``vl_fsc``  default     159,774           eight-carrier downmix and CIC,
                                           binary32 evaluation and the
                                           weight divider
-``vl_nwt``  default     181,961           16 complex Gram MACs and the
+``vl_nwt``  default     182,455           16 complex Gram MACs and the
                                           binary32 solve
 ==========  ==========  ================  =================================
 
