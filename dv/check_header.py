@@ -60,17 +60,20 @@ def verilog_value(text):
         return None
 
 
+def verilog_text(path):
+    return re.sub(r"//[^\n]*", "", path.read_text())
+
+
+def read_verilog_text(path):
+    return VERILOG_PARAM.findall(verilog_text(path))
+
+
 def read_verilog(path):
-    params = {}
-    text = re.sub(r"//[^\n]*", "", path.read_text())
-    for name, value in VERILOG_PARAM.findall(text):
-        params[name] = verilog_value(value)
-    return params
+    return {name: verilog_value(value) for name, value in read_verilog_text(path)}
 
 
 def read_widths(path):
-    text = re.sub(r"//[^\n]*", "", path.read_text())
-    return {name: int(msb) + 1 for msb, name in VERILOG_RANGE.findall(text)}
+    return {name: int(msb) + 1 for msb, name in VERILOG_RANGE.findall(verilog_text(path))}
 
 
 def concat_value(text, values, widths):
@@ -92,11 +95,6 @@ def concat_value(text, values, widths):
             return None
         value = (value << width) | (seen & ((1 << width) - 1))
     return value
-
-
-def read_verilog_text(path):
-    text = re.sub(r"//[^\n]*", "", path.read_text())
-    return VERILOG_PARAM.findall(text)
 
 
 def read_reset_words(path, include):
