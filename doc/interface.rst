@@ -450,12 +450,12 @@ below ``RAISE``, because a raise takes precedence over a lowering.
 The threshold in force is ``T = min(0xFFFF, THRESH + O)``, with ``O`` an
 offset that reset clears and a commit keeps. The raise test uses the
 ``THRESH`` of the context in force from ``F'`` (the previous value when
-``F'`` is held), and ``FSC_CFG`` and ``FSC_THR`` as sampled at the decision
-edge, so a write that completes at that edge is seen by the next decision.
-``FSC_GUARD`` is read while the frame is evaluated, at an edge after ``F'``
-and before the decision edge, so a write in that span applies from this
-decision or the next one. When a live carrier is over its raise level and
-``THRESH + O + THR_STEP <= THR_MAX``, the update raises the threshold,
+``F'`` is held). ``FSC_CFG``, ``FSC_THR`` and ``FSC_GUARD`` are sampled
+together at edge ``F'`` and serve the whole evaluation and decision of
+frame ``F``. A write that completes at ``F'`` or later, including one inside
+the evaluation, is first seen by the decision on the next frame. When a live
+carrier is over its raise level and ``THRESH + O + THR_STEP <= THR_MAX``, the
+update raises the threshold,
 ``O = O + THR_STEP``, and sets ``STATUS.THR_RAISED``. Otherwise, when
 ``O > 0`` and every live carrier has margin, it lowers the threshold,
 ``O = max(0, O - THR_STEP)``. In every other case ``O`` is kept. Every
@@ -488,7 +488,7 @@ all of the following hold:
 * its context was active (``CFR_EN`` set and its pulse bank valid),
 * the context loaded at ``F'`` has the same threshold in force, window and
   enable,
-* ``FSC_EN`` was set at the decision edge,
+* ``FSC_EN`` was set as sampled at ``F'``,
 * in no cycle after edge ``F-1`` up to the decision edge was a commit
   requested or pending, or a weight update decided, being synthesized or
   waiting. A commit or update that applies at edge ``F-1`` therefore leaves
@@ -1136,8 +1136,9 @@ binary32 with one multiplier and one adder, and raises ``ctl_done`` within
 the evaluation from the new sums) with the per-carrier flags ``ctl_live``,
 ``ctl_silent``, ``ctl_over_share``, the summary flags ``ctl_over_budget``
 (a live carrier over its raise level) and ``ctl_margin`` (every live carrier
-at or below its lower level), and the ``SHARE`` values ``ctl_share``. It reads
-``FSC_GUARD`` while it evaluates. Inside it, ``vl_fsc_ctl_issue`` selects
+at or below its lower level), and the ``SHARE`` values ``ctl_share``. It takes
+``SIGNAL_FLOOR`` and ``FSC_GUARD`` as ``vl_fsc`` sampled them at ``F'`` for
+that frame. Inside it, ``vl_fsc_ctl_issue`` selects
 the operands of each phase and ``vl_fsc_ctl_fp`` holds the binary32
 pipelines and the truncation of ``SHARE``. ``vl_fsc`` decides
 whether the frame is used, steps and normalizes the weights, updates ``O``,
