@@ -48,8 +48,22 @@ test: test-model test-header test-sim test-unit test-verilator
 test-model:
 	$(PYTHON) -m pytest -q dv/model/test_model.py dv/model/test_cfr_figures.py
 
+# The header check reads the bits that a sweep of the register unit stores
+# and returns in two builds, the second setting the BUILD bits that the
+# default leaves clear. A sweep that fails leaves an incomplete log.
+header_define = $(subst {name},$(1),$(subst {value},$(2),$(SIM_DEFINE)))
+header_sim    = $(subst {flist},dv/unit/vl_reg_bits_tb.f,$(subst {top},vl_reg_bits_tb,$(subst {seed},1,$(subst {defines},$(1),$(subst {plusargs},,$(SIM_TEMPLATE))))))
+HEADER_SECOND = $(call header_define,TB_NUM_CARRIERS,7) $(call header_define,TB_DPD_ORDER,9) \
+                $(call header_define,TB_DPD_MEMORY,3) $(call header_define,TB_CAP_DEPTH,2048)
+
 test-header:
-	$(PYTHON) dv/check_header.py
+	@mkdir -p $(BUILD)/header
+	@status=0; \
+	$(call header_sim,) >$(BUILD)/header/vl_reg_bits_default.log 2>&1 || status=1; \
+	$(call header_sim,$(HEADER_SECOND)) >$(BUILD)/header/vl_reg_bits_second.log 2>&1 || status=1; \
+	[ $$status -eq 0 ] || echo "register sweep failed, logs in $(BUILD)/header"; \
+	$(PYTHON) dv/check_header.py --bits $(BUILD)/header/vl_reg_bits_default.log \
+	    --bits $(BUILD)/header/vl_reg_bits_second.log && [ $$status -eq 0 ]
 
 test-sim:
 	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/sim -j $(JOBS) $(if $(ONLY),--only $(ONLY)) \

@@ -2,7 +2,12 @@
 # =============================================================================
 # check_header.py : compare the C register header with the register RTL
 # =============================================================================
-"""Compare the C register header with the register include and unit."""
+"""Compare the C register header with the register include and unit.
+
+The field masks and shifts are compared with the bits that a simulation of
+the register unit shows a write storing, a read returning or a write acting
+on, word by word.
+"""
 
 import argparse
 import re
@@ -44,6 +49,83 @@ RESET_FIELDS = [
     ("VL_RESET_FSC_GUARD", "VL_RAISE_MASK", "VL_RAISE_RESET"),
     ("VL_RESET_FSC_GUARD", "VL_LOWER_MASK", "VL_LOWER_RESET"),
 ]
+
+# ----------------------------------------------------------------------------
+# Register fields
+# ----------------------------------------------------------------------------
+# Each field is a mask macro, taking its _SHIFT macro where the header has
+# one, a (mask, position) pair, or the bit number of a one-bit field.
+CTRL_BITS = ["VL_CTRL_" + name for name in
+             "ENABLE CFR_EN BYPASS LIM_EN ADAPT_EN ADAPT_CONT STEP_ONLY".split()]
+STATUS_BITS = ["VL_ST_" + name for name in
+               ("UNDERFLOW UNSERVED LIM_CLIP COMMIT_DONE THR_RAISED SILENT CAP_REJECT "
+                "REJ_LIMIT SOLVE_FAIL ROLLBACK ACCEPT ITER_DONE CNT_OVF SWAP_DONE").split()]
+STATE_BITS = ["VL_STATE_" + name for name in
+              "COMMIT_PEND SYNTH_BUSY PULSE_BANK PULSE_VALID COEF_ACTIVE COEF_COMMIT TRIAL "
+              "UPDATE_PEND".split()]
+CARCFG = [("VL_CARCFG_ENABLE", None), "VL_CARCFG_CLASS_MASK"]
+
+REGISTER_FIELDS = {
+    "CTRL": CTRL_BITS,
+    "CMD": ["VL_CMD_COMMIT", "VL_CMD_SWAP"],
+    "FRAME": ["VL_FRAME_LOG2_MASK"],
+    "CFR_CFG": ["VL_THRESH_MASK", "VL_WINDOW_MASK"],
+    "CFR_EFF": ["VL_THRESH_MASK", "VL_WINDOW_MASK", "VL_EFF_ACTIVE", "VL_EFF_BANK",
+                "VL_EFF_BANK_VALID"],
+    "LIM_CFG": ["VL_LIMIT_MASK"],
+    "STATUS": STATUS_BITS,
+    "IRQ_EN": STATUS_BITS,
+    "STATE": STATE_BITS + [("VL_HOST_LOADED_MASK", "VL_STATE_HOST_LOADED"),
+                           ("VL_ENGINE_MASK", "VL_STATE_ENGINE")],
+    "FSC_CFG": ["VL_WEIGHT_STEP_MASK", "VL_FSC_CFG_EN", "VL_SIGNAL_FLOOR_MASK"],
+    "FSC_THR": ["VL_THR_STEP_MASK", "VL_THR_MAX_MASK"],
+    "FSC_GUARD": ["VL_RAISE_MASK", "VL_LOWER_MASK"],
+    "ADP_CFG": ["VL_MU_MASK", "VL_MARGIN_MASK"],
+    "ADP_LAMBDA": ["VL_LAMBDA_MASK"],
+    "ADP_SCHED": ["VL_CAPTURE_INTERVAL_MASK", "VL_FREEZE_FRAMES_MASK", "VL_REJECT_LIMIT_MASK"],
+    "CAP_CFG": ["VL_PLANT_DELAY_MASK", "VL_CLIP_LIMIT_MASK"],
+    "CAP_QUAL": ["VL_CORR_MIN_MASK", "VL_GAIN_MIN_MASK", "VL_GAIN_MAX_MASK"],
+    "ADP_STAT": ["VL_REJECT_REASON_MASK", "VL_TRIAL_REASON_MASK", "VL_ITERATIONS_MASK",
+                 "VL_HALVINGS_MASK"],
+    "ADP_GINV": ["VL_GINV_RE_MASK", "VL_GINV_IM_MASK"],
+    "ADP_DELAY": ["VL_DELAY_MASK"],
+    "CNT": ["VL_COUNT_MASK", ("VL_COUNT_OVERFLOW", None)],
+    "SH_CFG": CARCFG,
+    "SH_BUDGET": ["VL_BUDGET_MASK"],
+    "ACT_CFG": CARCFG,
+    "ACT_BUDGET": ["VL_BUDGET_MASK"],
+    "WEIGHT": ["VL_WEIGHT_MASK"],
+    "SHARE": ["VL_SHARE_NOISE_MASK", "VL_SHARE_EVM_MASK"],
+    "COEF": ["VL_COEF_I_MASK", "VL_COEF_Q_MASK"],
+    "CAP_ADDR": ["VL_CAPADDR_INDEX_MASK", "VL_CAPADDR_MEM_MASK"],
+}
+
+# BUILD reads the build parameters, so a read shows the bits of the simulated
+# build and not the field widths. Its fields are decoded from the read of each
+# build.
+BUILD_FIELDS = [
+    ("VL_BUILD_CARRIERS_MASK", "NUM_CARRIERS"),
+    ("VL_BUILD_ORDER_MASK", "DPD_ORDER"),
+    ("VL_BUILD_MEMORY_MASK", "DPD_MEMORY"),
+    ("VL_BUILD_CAP_LOG2_MASK", "CAP_DEPTH"),
+]
+
+# One value fills the word of these, so the header gives them no field
+WHOLE_WORDS = {"ID", "SH_FREQ", "ACT_FREQ", "ADP_EREF", "ADP_ETRIAL", "ADP_PREF", "ADP_PTRIAL",
+               "CAP_DATA", "STEP"}
+
+# Bits that the register unit returns but no field names. ADP_STAT passes the
+# sequencer's word whole, and the sequencer drives bits 31:20 to zero.
+UNNAMED = {"ADP_STAT": 0xFFF00000}
+
+# Header macros that are addresses, offsets, indices, values or reset words
+NOT_FIELDS = re.compile(r"VL_(ADDR_\w+|CAR_\w+|CNT_\w+|NUM_\w+|RESET_\w+|\w+_RESET|ID_VALUE|"
+                        r"CAPMEM_\w+|ENGINE_\w+|REASON_\w+|\w+_MIN|\w+_MAX|LAMBDA_FLOOR)")
+
+BITS_WORD = re.compile(
+    r"^word ([0-9a-fA-F]+) mapped ([01]) read ([0-9a-fA-F]{8}) act ([0-9a-fA-F]{8})$")
+BITS_PARAMETER = re.compile(r"^parameter (\w+) (\d+)$")
+BITS_DONE = re.compile(r"^sweep done, (\d+) words$")
 
 
 def verilog_value(text):
@@ -155,6 +237,164 @@ def field_layout(c_header):
     return differences
 
 
+# ----------------------------------------------------------------------------
+# Field masks against the register unit
+# ----------------------------------------------------------------------------
+def read_bits(path):
+    """Bits read or acting per mapped word address, and the build parameters."""
+    words, parameters, problems, done, count = {}, {}, [], None, 0
+    if not path.is_file():
+        return words, parameters, [f"{path.name}: register bit log missing"]
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        word, parameter, end = (pattern.match(line) for pattern in
+                                (BITS_WORD, BITS_PARAMETER, BITS_DONE))
+        if word:
+            count += 1
+            if word.group(2) == "1":
+                words[int(word.group(1), 16)] = int(word.group(3), 16) | int(word.group(4), 16)
+        elif parameter:
+            parameters[parameter.group(1)] = int(parameter.group(2))
+        elif end:
+            done = int(end.group(1))
+        elif line.startswith(("word", "parameter", "sweep")):
+            problems.append(f"{path.name}: line not understood: {line}")
+    if done is None or done != count:
+        problems.append(f"{path.name}: sweep incomplete, {count} words")
+    return words, parameters, problems
+
+
+def lowest_bit(mask):
+    return (mask & -mask).bit_length() - 1
+
+
+def register_at(address, c_header):
+    """Name and field table key of the register at a byte address."""
+    names = {value: name[len("VL_ADDR_"):] for name, value in c_header.items()
+             if name.startswith("VL_ADDR_") and value is not None}
+    cnt_base, car_base = c_header["VL_ADDR_CNT_BASE"], c_header["VL_ADDR_CAR_BASE"]
+    bank0, bank1 = c_header["VL_ADDR_COEF_BANK0"], c_header["VL_ADDR_COEF_BANK1"]
+    if cnt_base <= address < cnt_base + 4 * c_header["VL_NUM_CNT"]:
+        counters = {value: name for name, value in c_header.items() if name.startswith("VL_CNT_")}
+        return counters.get((address - cnt_base) // 4, "CNT"), "CNT"
+    if car_base <= address < bank0:
+        carrier, offset = divmod(address - car_base, c_header["VL_CAR_STRIDE"])
+        offsets = {value: name[len("VL_CAR_"):] for name, value in c_header.items()
+                   if name.startswith("VL_CAR_") and name != "VL_CAR_STRIDE"}
+        return (f"carrier {carrier} {offsets[offset]}", offsets[offset]) if offset in offsets else None
+    if bank0 <= address < 2 * bank1 - bank0:
+        return f"coefficient {address:#05x}", "COEF"
+    if address >= c_header["VL_ADDR_STEP_BASE"]:
+        return f"step {address:#05x}", "STEP"
+    return (names[address], names[address]) if address in names else None
+
+
+def header_fields(entries, c_header):
+    """Fields as (name, mask, shift), shift None where the header gives none."""
+    fields = []
+    for entry in entries:
+        if isinstance(entry, tuple):
+            mask_name, shift_name = entry
+        elif entry.endswith("_MASK"):
+            mask_name, shift_name = entry, entry[: -len("_MASK")] + "_SHIFT"
+            shift_name = shift_name if shift_name in c_header else None
+        else:
+            mask_name, shift_name = None, entry
+        mask = c_header.get(mask_name) if mask_name else None
+        shift = c_header.get(shift_name) if shift_name else None
+        if mask_name is None and shift is not None:
+            mask = 1 << shift
+        if mask is None or (shift_name and shift is None):
+            fields.append((mask_name or shift_name, None, None))
+        else:
+            fields.append((mask_name or shift_name, mask, shift if mask_name else None))
+    return fields
+
+
+def compare_register(name, key, seen, c_header):
+    """Each field against the RTL bits between its neighbours in the header."""
+    differences = []
+    seen &= ~UNNAMED.get(key, 0)
+    fields = header_fields(REGISTER_FIELDS[key], c_header)
+    for field, mask, _ in fields:
+        if mask is None:
+            differences.append(f"{name}: cannot read field {field}")
+    fields = sorted((field for field in fields if field[1]), key=lambda field: lowest_bit(field[1]))
+
+    named = 0
+    for index, (field, mask, shift) in enumerate(fields):
+        low = fields[index - 1][1].bit_length() if index else 0
+        high = lowest_bit(fields[index + 1][1]) if index + 1 < len(fields) else 32
+        rtl = seen & ((1 << max(high, low)) - (1 << low))
+        if rtl != mask:
+            differences.append(f"{name} field {field}: header mask {mask:#010x}, RTL {rtl:#010x}")
+        if shift is not None and rtl and shift != lowest_bit(rtl):
+            differences.append(f"{name} field {field}: header shift {shift}, RTL {lowest_bit(rtl)}")
+        if mask & named:
+            differences.append(f"{name} field {field}: overlaps another field")
+        named |= mask
+
+    if seen & ~named:
+        differences.append(f"{name}: RTL bits {seen & ~named:#010x} named by no header field")
+    return differences, len(fields)
+
+
+def compare_build(seen, parameters, c_header):
+    differences = []
+    named = 0
+    for mask_name, parameter in BUILD_FIELDS:
+        mask = c_header.get(mask_name)
+        shift = c_header.get(mask_name[: -len("_MASK")] + "_SHIFT", 0)
+        expected = parameters.get(parameter)
+        if parameter == "CAP_DEPTH" and expected:
+            expected = expected.bit_length() - 1
+        if mask is None or shift is None or expected is None:
+            differences.append(f"BUILD: cannot read field {mask_name}")
+            continue
+        named |= mask
+        if (seen & mask) >> shift != expected:
+            differences.append(f"BUILD field {mask_name}: header mask {mask:#010x} shift {shift} "
+                               f"reads {(seen & mask) >> shift}, {parameter} is {expected}")
+    if seen & ~named:
+        differences.append(f"BUILD: RTL bits {seen & ~named:#010x} named by no header field")
+    return differences
+
+
+def unplaced_fields(c_header):
+    """Header macros that no register places and that are not plain values."""
+    placed = {mask_name for mask_name, _ in BUILD_FIELDS}
+    for entries in REGISTER_FIELDS.values():
+        for entry in entries:
+            placed.update(name for name in (entry if isinstance(entry, tuple) else (entry,)) if name)
+    placed |= {name[: -len("_MASK")] + "_SHIFT" for name in placed if name.endswith("_MASK")}
+    return [f"{name}: field macro placed in no register" for name in sorted(c_header)
+            if name not in placed and
+            (name.endswith(("_MASK", "_SHIFT")) or not NOT_FIELDS.fullmatch(name))]
+
+
+def compare_fields(words, parameters, c_header):
+    differences, compared, keys = [], 0, set()
+    for address, seen in sorted(words.items()):
+        placed = register_at(address, c_header)
+        if placed is None:
+            differences.append(f"{address:#05x}: mapped in the RTL, no header register")
+            continue
+        name, key = placed
+        keys.add(key)
+        if key == "BUILD":
+            differences += compare_build(seen, parameters, c_header)
+            compared += len(BUILD_FIELDS)
+        elif key in REGISTER_FIELDS:
+            found, count = compare_register(name, key, seen, c_header)
+            differences += found
+            compared += count
+        elif key not in WHOLE_WORDS and seen:
+            differences.append(f"{name}: RTL bits {seen:#010x}, no header fields")
+    for key in sorted((set(REGISTER_FIELDS) | {"BUILD"}) - keys):
+        differences.append(f"{key}: register not found in the sweep")
+    return differences, compared
+
+
 def compare(verilog, c_header):
     differences = []
     for name, value in sorted(verilog.items()):
@@ -187,6 +427,8 @@ def main():
     parser.add_argument("--verilog", type=Path, default=ROOT / "rtl/include/vl_regmap.vh")
     parser.add_argument("--header", type=Path, default=ROOT / "sw/vl_regs.h")
     parser.add_argument("--unit", type=Path, default=ROOT / "rtl/units/vl_reg.v")
+    parser.add_argument("--bits", type=Path, action="append", required=True,
+                        help="log of dv/unit/vl_reg_bits_tb.sv, once per build")
     args = parser.parse_args()
 
     verilog = read_verilog(args.verilog)
@@ -197,11 +439,18 @@ def main():
 
     words = read_reset_words(args.unit, args.verilog)
     differences = (compare(verilog, c_header) + field_layout(c_header) +
-                   compare_reset_words(words, c_header))
+                   compare_reset_words(words, c_header) + unplaced_fields(c_header))
+    field_count = 0
+    for path in args.bits:
+        bits, parameters, problems = read_bits(path)
+        fields, count = compare_fields(bits, parameters, c_header)
+        differences += problems + [f"{path.stem}: {line}" for line in fields]
+        field_count += count
     for line in differences:
         print(line)
     compared = len(verilog) + len(RESET_WORDS)
-    print(f"check_header: {compared} values compared, {len(differences)} differences")
+    print(f"check_header: {compared} values and {field_count} register fields compared, "
+          f"{len(differences)} differences")
     return 1 if differences else 0
 
 
