@@ -1047,11 +1047,56 @@ code and reset field named in the Verilog register include with the macro of
 the same name in ``sw/vl_regs.h``, and the reset word of each RW register
 with a nonzero reset with the one the register unit loads. It also checks
 that every C shift names the lowest bit of its mask, and it fails on a value
-it cannot read. It does not compare the C field masks with the writable bits
-of the register unit, the access types, or the reset words given for
-``CFR_EFF``, ``STATUS``, ``IRQ_EN`` and ``STATE``.
-Nothing checks the register tables of the interface specification against
-either file.
+it cannot read.
+
+The field masks and shifts of the header are compared with the register
+unit itself. The sweep ``dv/unit/vl_reg_bits_tb.sv`` drives every input of
+``vl_reg`` low and then high. In each phase it writes every word address with
+all zeros, each single one, each single zero and all ones, and reads the word
+after each write. A bit of a word counts when a read returns it or when its
+write alone gives a command, status clear or counter clear pulse. A word is
+mapped when one of its transfers completes without ``pslverr``. The sweep runs
+in the default build and in a second build (7 carriers, order 9, memory depth
+3, 2,048 samples), which sets the ``BUILD`` bits that the default leaves
+clear.
+
+The check names every mapped word from the addresses and windows of the
+header and compares each header field with the RTL bits that lie between the
+field and its neighbours in the header. It fails on a mask or shift that
+differs, on overlapping fields, on a bit that no field names, on a mapped word
+with no header register and on a header field macro that no register places.
+Each failure is one line that names the register, the field and both values.
+The exceptions are listed in the check with their reasons:
+
+* ``ID``, the frequency words, the binary32 powers, ``CAP_DATA`` and the step
+  window hold one value in the whole word and have no field macros.
+* ``ADP_STAT`` bits 31:20 pass through from the sequencer, which drives them
+  zero.
+* ``BUILD`` is checked by decoding the read of each build with the header
+  fields, so its bit 11, which no legal ``DPD_MEMORY`` sets, is not checked.
+
+The check was run by hand on a scratch copy of the tree, with one header value
+changed at a time. The results are listed below.
+
+===============================  ==========================================================
+Change                           Result
+===============================  ==========================================================
+``VL_WINDOW_MASK`` 0x001F0000    fails with 8 differences, among them ``CFR_CFG field
+                                 VL_WINDOW_MASK: header mask 0x001f0000, RTL 0x000f0000``
+                                 in both builds
+``VL_CLIP_LIMIT_SHIFT`` 17       fails with 3 differences, among them ``CAP_CFG field
+                                 VL_CLIP_LIMIT_MASK: header shift 17, RTL 16`` in both
+                                 builds
+``VL_BUILD_ORDER_MASK`` 0x70     fails in the second build, where the field reads 1 for
+                                 ``DPD_ORDER`` 9
+``VL_BUILD_MEMORY_MASK`` 0x700   passes (bit 11 is not checked)
+===============================  ==========================================================
+
+The sweep drives the inputs of the register unit directly, so it shows what
+the unit stores and returns, not what the other units drive into it. The
+check does not compare the access types or the reset words given for
+``CFR_EFF``, ``STATUS``, ``IRQ_EN`` and ``STATE``. Nothing checks the register
+tables of the interface specification against either file.
 
 CI runs ``make lint``, ``elab``, ``test``, ``coverage``, ``formal``,
 ``mutants`` and ``mutants-prove`` in that order, each to its end, and adds up
