@@ -1137,9 +1137,15 @@ the evaluation from the new sums) with the per-carrier flags ``ctl_live``,
 ``ctl_silent``, ``ctl_over_share``, the summary flags ``ctl_over_budget``
 (a live carrier over its raise level) and ``ctl_margin`` (every live carrier
 at or below its lower level), and the ``SHARE`` values ``ctl_share``. It takes
-``SIGNAL_FLOOR`` and ``FSC_GUARD`` as ``vl_fsc`` sampled them at ``F'`` for
-that frame. Inside it, ``vl_fsc_ctl_issue`` selects
+``SIGNAL_FLOOR`` and ``FSC_GUARD`` as ``vl_fsc_frame`` sampled them at ``F'``
+for that frame. Inside it, ``vl_fsc_ctl_issue`` selects
 the operands of each phase and ``vl_fsc_ctl_fp`` holds the binary32
-pipelines and the truncation of ``SHARE``. ``vl_fsc`` decides
+pipelines and the truncation of ``SHARE``. ``vl_fsc_frame`` keeps one record
+per frame from its frame start to its decision edge, four in all. A record
+holds the frame's context, whether the context loaded at ``F'`` is the same,
+whether a commit or update spoiled the frame, and ``FSC_CFG``, ``FSC_THR``
+and ``FSC_GUARD`` as held in the cycle that ends with edge ``F'``.
+``vl_fsc_frame`` names the record of each ``meas_done`` and of each decision
+edge. ``vl_fsc`` decides
 whether the frame is used, steps and normalizes the weights, updates ``O``,
-and starts the synthesis.
+and starts the synthesis, with the settings of the decided record.

@@ -21,6 +21,7 @@ rtl/units/vl_fsc_synth.v
 rtl/units/vl_fsc_weight.v
 rtl/units/vl_fsc_meas.v
 rtl/units/vl_fsc_window.v
+rtl/units/vl_fsc_frame.v
 rtl/units/vl_fsc_ctl_issue.v
 rtl/units/vl_fsc_ctl_fp.v
 rtl/units/vl_fsc_ctl.v

@@ -21,10 +21,21 @@ module vl_fsc_chk #(
     input wire [2:0] fsc_state,
 
     input wire [              15:0] reg_threshold,
+    input wire [              31:0] reg_fsc_cfg,
     input wire [              31:0] reg_fsc_thr,
+    input wire [              31:0] reg_fsc_guard,
     input wire [NUM_CARRIERS-1:0] reg_act_enable,
     input wire [NUM_CARRIERS*16-1:0] reg_act_budget,
 
+    input wire        meas_done,
+    input wire        ctl_done,
+    input wire [15:0] fsc_eval_floor,
+    input wire [31:0] fsc_eval_guard,
+
+    input wire        fsc_dec_any,
+    input wire        fsc_dec_en,
+    input wire [ 7:0] fsc_dec_wstep,
+    input wire [31:0] fsc_dec_thr,
     input wire        fsc_dec_update,
     input wire        fsc_update_swap,
     input wire        fsc_update_pend,
@@ -207,6 +218,91 @@ module vl_fsc_chk #(
   else $error("threshold offset changed without an update swap");
 
   // ---------------------------------------------------------------------------
+  // Settings sampled at F'
+  // ---------------------------------------------------------------------------
+  // FSC_CFG, FSC_THR and FSC_GUARD as held in the cycle that ends with edge
+  // F', the cycle after a frame-start cycle, serve the evaluation of the
+  // frame that F' ends and its decision at F' + VL_FSC_DECIDE, whatever is
+  // written in between. Frames are at least 1,024 cycles long, so at most
+  // three F' lie within one decision delay.
+  localparam int CHK_SET_DEPTH = 4;
+
+  // {FSC_GUARD, SIGNAL_FLOOR} and {FSC_THR, FSC_EN, WEIGHT_STEP}
+  logic            [             47:0] chk_eval_now;
+  logic            [             40:0] chk_dec_now;
+  logic                              chk_started;
+  longint unsigned                   chk_cycle;
+  logic            [CHK_SET_DEPTH-1:0] chk_set_valid;
+  longint unsigned                   chk_set_cycle  [CHK_SET_DEPTH];
+  logic            [             40:0] chk_set_dec    [CHK_SET_DEPTH];
+  int unsigned                       chk_set_next;
+  logic                              chk_last_valid;
+  logic            [             47:0] chk_last_eval;
+  logic                              chk_eval_open;
+  logic            [             47:0] chk_eval_set;
+  logic                              chk_dec_found;
+  logic            [             40:0] chk_dec_set;
+
+  assign chk_eval_now = {reg_fsc_guard, reg_fsc_cfg[31:16]};
+  assign chk_dec_now  = {reg_fsc_thr, reg_fsc_cfg[8:0]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chk_started    <= 1'b0;
+      chk_cycle      <= 0;
+      chk_set_valid  <= '0;
+      chk_set_next   <= 0;
+      chk_last_valid <= 1'b0;
+      chk_last_eval  <= '0;
+      chk_eval_open  <= 1'b0;
+      chk_eval_set   <= '0;
+    end else begin
+      chk_started <= seq_frame_start;
+      chk_cycle   <= chk_cycle + 1;
+      if (chk_started) begin
+        chk_set_valid[chk_set_next] <= 1'b1;
+        chk_set_cycle[chk_set_next] <= chk_cycle;
+        chk_set_dec[chk_set_next]   <= chk_dec_now;
+        chk_set_next                <= (chk_set_next + 1) % CHK_SET_DEPTH;
+        chk_last_valid              <= 1'b1;
+        chk_last_eval               <= chk_eval_now;
+      end
+      // meas_done belongs to the frame that the latest F' ended
+      if (meas_done) begin
+        chk_eval_open <= chk_started || chk_last_valid;
+        chk_eval_set  <= chk_started ? chk_eval_now : chk_last_eval;
+      end else if (ctl_done) begin
+        chk_eval_open <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    chk_dec_found = 1'b0;
+    chk_dec_set   = '0;
+    for (int i = 0; i < CHK_SET_DEPTH; i++) begin
+      if (chk_set_valid[i] && (chk_set_cycle[i] + VL_FSC_DECIDE == chk_cycle)) begin
+        chk_dec_found = 1'b1;
+        chk_dec_set   = chk_set_dec[i];
+      end
+    end
+  end
+
+  a_meas_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_done |-> !seq_frame_start)
+  else $error("meas_done in a frame-start cycle");
+
+  a_eval_settings :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_eval_open |-> ({fsc_eval_guard, fsc_eval_floor} == chk_eval_set))
+  else $error("evaluation read SIGNAL_FLOOR or FSC_GUARD other than sampled at its F'");
+
+  a_decision_settings :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_dec_any |-> chk_dec_found && ({fsc_dec_thr, fsc_dec_en, fsc_dec_wstep} == chk_dec_set))
+  else $error("decision took FSC_EN, WEIGHT_STEP or FSC_THR other than sampled at its F'");
+
+  // ---------------------------------------------------------------------------
   // Weight updates
   // ---------------------------------------------------------------------------
   localparam integer CHK_APPLY_GAP = VL_FSC_DECIDE - 1;
@@ -244,7 +340,7 @@ module vl_fsc_chk #(
       if (fsc_dec_update) chk_since_decision <= 1;
       else if (chk_since_decision < 2 * VL_FSC_DECIDE) chk_since_decision <= chk_since_decision + 1;
 
-      if (fsc_dec_update) chk_dec_max <= reg_fsc_thr[31:16];
+      if (fsc_dec_update) chk_dec_max <= chk_dec_set[40:25];
 
       if (reg_threshold != $past(reg_threshold) || reg_fsc_thr[31:16] != $past(reg_fsc_thr[31:16])) begin
         chk_since_change <= 0;

@@ -36,6 +36,7 @@ rtl/units/vl_fsc_synth.v
 rtl/units/vl_fsc_weight.v
 rtl/units/vl_fsc_meas.v
 rtl/units/vl_fsc_window.v
+rtl/units/vl_fsc_frame.v
 rtl/units/vl_fsc_ctl_issue.v
 rtl/units/vl_fsc_ctl_fp.v
 rtl/units/vl_fsc_ctl.v
@@ -57,6 +58,7 @@ vl_fsc_synth.v
 vl_fsc_weight.v
 vl_fsc_meas.v
 vl_fsc_window.v
+vl_fsc_frame.v
 vl_fsc_ctl_issue.v
 vl_fsc_ctl_fp.v
 vl_fsc_ctl.v

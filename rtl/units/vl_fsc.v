@@ -72,18 +72,14 @@ module vl_fsc #(
   // Constants
   // ---------------------------------------------------------------------------
   localparam integer FSC_DRAIN_W = $clog2(VL_DRAIN_CYC) + 1;
-  localparam integer FSC_NUM_REC = 4;
   localparam integer FSC_REC_W = 2;
   localparam integer FSC_AGE_W = $clog2(VL_FSC_DECIDE) + 1;
-  localparam integer FSC_CFG_W = 1 + VL_WINDOW_W + VL_THRESH_W;
   localparam integer FSC_SHARE_W = NUM_CARRIERS * 32;
   localparam integer FSC_TAPS_M1 = VL_PULSE_HALF - 1;
-  localparam integer FSC_DECIDE_AGE = VL_FSC_DECIDE + 1;
   localparam integer FSC_APPLY_WAIT = VL_FSC_DECIDE - 2;
 
   localparam [FSC_DRAIN_W-1:0] FSC_DRAINED = VL_DRAIN_CYC[FSC_DRAIN_W-1:0];
   localparam [VL_PULSE_AW-1:0] FSC_LAST_TAP = FSC_TAPS_M1[VL_PULSE_AW-1:0];
-  localparam [FSC_AGE_W-1:0] FSC_AGE_DECIDE = FSC_DECIDE_AGE[FSC_AGE_W-1:0];
   localparam [FSC_AGE_W-1:0] FSC_AGE_APPLY = FSC_APPLY_WAIT[FSC_AGE_W-1:0];
 
   localparam FSC_WGT_COMMIT = 1'b0;
@@ -218,108 +214,6 @@ module vl_fsc #(
   end
 
   // ---------------------------------------------------------------------------
-  // Frame records
-  // ---------------------------------------------------------------------------
-  reg                    fsc_frame_started;
-  reg  [  FSC_REC_W-1:0] fsc_frame_seq;
-  wire [  FSC_REC_W-1:0] fsc_frame_next;
-  wire [  FSC_REC_W-1:0] fsc_frame_prev;
-  wire [  FSC_CFG_W-1:0] fsc_ctx_cfg;
-  wire                   fsc_disturb;
-
-  wire [FSC_NUM_REC-1:0] fsc_rec_decide;
-  wire [FSC_NUM_REC-1:0] fsc_rec_fit;
-  wire [VL_THRESH_W-1:0] fsc_rec_thresh    [0:FSC_NUM_REC-1];
-
-  // A frame is spoiled by commit or update activity in any cycle from the one
-  // after its frame-start cycle through its decision cycle. A commit or update
-  // applied at its own frame start therefore leaves the frame usable.
-  assign fsc_frame_next = fsc_frame_seq + 1'b1;
-  assign fsc_frame_prev = fsc_frame_seq - 1'b1;
-  assign fsc_disturb = fsc_commit_seen || fsc_update_pend;
-
-  // The context of a frame is read from the context registers in the cycle
-  // after its frame start, which keeps the compare off the threshold adder.
-  assign fsc_ctx_cfg = {
-    fsc_cfr_en,
-    fsc_ctx_window[VL_WINDOW_W*fsc_ctx_tag+:VL_WINDOW_W],
-    fsc_ctx_thresh[VL_THRESH_W*fsc_ctx_tag+:VL_THRESH_W]
-  };
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fsc_frame_started <= 1'b0;
-      fsc_frame_seq     <= {FSC_REC_W{1'b0}};
-    end else begin
-      fsc_frame_started <= seq_frame_start;
-      if (seq_frame_start) begin
-        fsc_frame_seq <= fsc_frame_next;
-      end
-    end
-  end
-
-  genvar rec;
-  generate
-    for (rec = 0; rec < FSC_NUM_REC; rec = rec + 1) begin : g_rec
-      reg                 fsc_rec_busy;
-      reg                 fsc_rec_ended;
-      reg                 fsc_rec_clean;
-      reg                 fsc_rec_active;
-      reg                 fsc_rec_same;
-      reg [FSC_CFG_W-1:0] fsc_rec_cfg;
-      reg [FSC_AGE_W-1:0] fsc_rec_age;
-
-      localparam [FSC_REC_W-1:0] FSC_REC_ID = rec;
-
-      wire fsc_rec_open = seq_frame_start && (fsc_frame_next == FSC_REC_ID);
-      wire fsc_rec_load = fsc_frame_started && (fsc_frame_seq == FSC_REC_ID);
-      wire fsc_rec_end = seq_frame_start && (fsc_frame_seq == FSC_REC_ID) && fsc_rec_busy && !fsc_rec_ended;
-      wire fsc_rec_next = fsc_frame_started && (fsc_frame_prev == FSC_REC_ID) && fsc_rec_ended;
-
-      assign fsc_rec_decide[rec] = fsc_rec_busy && fsc_rec_ended && (fsc_rec_age == FSC_AGE_DECIDE);
-      assign fsc_rec_thresh[rec] = fsc_rec_cfg[VL_THRESH_W-1:0];
-      assign fsc_rec_fit[rec] = fsc_rec_clean && !fsc_disturb && fsc_rec_active && fsc_rec_same;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fsc_rec_busy   <= 1'b0;
-          fsc_rec_ended  <= 1'b0;
-          fsc_rec_clean  <= 1'b0;
-          fsc_rec_active <= 1'b0;
-          fsc_rec_same   <= 1'b0;
-          fsc_rec_cfg    <= {FSC_CFG_W{1'b0}};
-          fsc_rec_age    <= {FSC_AGE_W{1'b0}};
-        end else if (fsc_rec_open) begin
-          fsc_rec_busy  <= 1'b1;
-          fsc_rec_ended <= 1'b0;
-          fsc_rec_clean <= 1'b1;
-          fsc_rec_same  <= 1'b0;
-          fsc_rec_age   <= {FSC_AGE_W{1'b0}};
-        end else begin
-          if (fsc_disturb) begin
-            fsc_rec_clean <= 1'b0;
-          end
-          if (fsc_rec_load) begin
-            fsc_rec_active <= fsc_ctx_active[fsc_ctx_tag];
-            fsc_rec_cfg    <= fsc_ctx_cfg;
-          end
-          if (fsc_rec_next) begin
-            fsc_rec_same <= (fsc_rec_cfg == fsc_ctx_cfg);
-          end
-          if (fsc_rec_end) begin
-            fsc_rec_ended <= 1'b1;
-            fsc_rec_age   <= {{FSC_AGE_W - 1{1'b0}}, 1'b1};
-          end else if (fsc_rec_decide[rec]) begin
-            fsc_rec_busy <= 1'b0;
-          end else if (fsc_rec_ended) begin
-            fsc_rec_age <= fsc_rec_age + 1'b1;
-          end
-        end
-      end
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------------
   // Measurement and evaluation
   // ---------------------------------------------------------------------------
   wire                                 meas_done;
@@ -338,6 +232,8 @@ module vl_fsc #(
   wire                                 ctl_over_budget;
   wire                                 ctl_margin;
   wire [              FSC_SHARE_W-1:0] ctl_share;
+  wire [                         15:0] fsc_eval_floor;
+  wire [                         31:0] fsc_eval_guard;
 
   vl_fsc_meas #(
       .NUM_CARRIERS(NUM_CARRIERS)
@@ -373,8 +269,8 @@ module vl_fsc #(
       .meas_class      (meas_class),
       .meas_log2       (meas_log2),
       .reg_act_budget  (reg_act_budget),
-      .reg_signal_floor(reg_fsc_cfg[31:16]),
-      .reg_fsc_guard   (reg_fsc_guard),
+      .reg_signal_floor(fsc_eval_floor),
+      .reg_fsc_guard   (fsc_eval_guard),
       .win_acc_x       (win_acc_x),
       .win_acc_r       (win_acc_r),
       .ctl_done        (ctl_done),
@@ -387,13 +283,52 @@ module vl_fsc #(
   );
 
   // ---------------------------------------------------------------------------
+  // Frame records
+  // ---------------------------------------------------------------------------
+  // FSC_CFG, FSC_THR and FSC_GUARD are sampled per frame at its F' and serve
+  // its evaluation and decision; no decision reads them live.
+  wire [    FSC_REC_W-1:0] fsc_meas_rec;
+  wire                     fsc_dec_any;
+  wire [    FSC_REC_W-1:0] fsc_dec_rec;
+  wire                     fsc_dec_fit;
+  wire [  VL_THRESH_W-1:0] fsc_dec_thresh;
+  wire                     fsc_dec_en;
+  wire [VL_FSC_STEP_W-1:0] fsc_dec_wstep;
+  wire [             31:0] fsc_dec_thr;
+
+  vl_fsc_frame u_frame (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_fsc_cfg    (reg_fsc_cfg),
+      .reg_fsc_thr    (reg_fsc_thr),
+      .reg_fsc_guard  (reg_fsc_guard),
+      .seq_frame_start(seq_frame_start),
+      .fsc_commit_seen(fsc_commit_seen),
+      .fsc_update_pend(fsc_update_pend),
+      .fsc_cfr_en     (fsc_cfr_en),
+      .fsc_ctx_tag    (fsc_ctx_tag),
+      .fsc_ctx_active (fsc_ctx_active),
+      .fsc_ctx_thresh (fsc_ctx_thresh),
+      .fsc_ctx_window (fsc_ctx_window),
+      .meas_done      (meas_done),
+      .fsc_meas_rec   (fsc_meas_rec),
+      .fsc_eval_floor (fsc_eval_floor),
+      .fsc_eval_guard (fsc_eval_guard),
+      .fsc_dec_any    (fsc_dec_any),
+      .fsc_dec_rec    (fsc_dec_rec),
+      .fsc_dec_fit    (fsc_dec_fit),
+      .fsc_dec_thresh (fsc_dec_thresh),
+      .fsc_dec_en     (fsc_dec_en),
+      .fsc_dec_wstep  (fsc_dec_wstep),
+      .fsc_dec_thr    (fsc_dec_thr)
+  );
+
+  // ---------------------------------------------------------------------------
   // Evaluation results by frame parity
   // ---------------------------------------------------------------------------
   // With 1,024-slot frames the next frame can finish its evaluation before
-  // this one reaches its decision edge, so two results are kept. The sums of
-  // frame F are final before the frame start after F', so meas_done always
-  // belongs to the frame before the latest frame start.
-  reg [   FSC_REC_W-1:0] fsc_meas_rec;
+  // this one reaches its decision edge, so two results are kept, each with
+  // the record of its frame.
   reg [             1:0] fsc_res_valid;
   reg [   FSC_REC_W-1:0] fsc_res_rec    [0:1];
   reg [NUM_CARRIERS-1:0] fsc_res_live   [0:1];
@@ -405,7 +340,6 @@ module vl_fsc #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsc_meas_rec      <= {FSC_REC_W{1'b0}};
       fsc_res_valid     <= 2'b00;
       fsc_res_rec[0]    <= {FSC_REC_W{1'b0}};
       fsc_res_rec[1]    <= {FSC_REC_W{1'b0}};
@@ -420,9 +354,6 @@ module vl_fsc #(
       fsc_res_share[0]  <= {FSC_SHARE_W{1'b0}};
       fsc_res_share[1]  <= {FSC_SHARE_W{1'b0}};
     end else begin
-      if (meas_done) begin
-        fsc_meas_rec <= fsc_frame_seq - 1'b1;
-      end
       if (ctl_done) begin
         fsc_res_valid[fsc_meas_rec[0]]  <= 1'b1;
         fsc_res_rec[fsc_meas_rec[0]]    <= fsc_meas_rec;
@@ -439,33 +370,13 @@ module vl_fsc #(
   // ---------------------------------------------------------------------------
   // Decision
   // ---------------------------------------------------------------------------
-  reg     [VL_THRESH_W-1:0] fsc_dec_thresh;
-  reg     [  FSC_REC_W-1:0] fsc_dec_rec;
-  reg                       fsc_dec_any;
-  reg                       fsc_dec_fit;
-  integer                   rec_index;
+  wire fsc_dec_slot;
+  wire fsc_dec_used;
+  wire fsc_dec_update;
 
-  wire                      fsc_dec_slot;
-  wire                      fsc_dec_used;
-  wire                      fsc_dec_update;
-
-  always @* begin
-    fsc_dec_rec = {FSC_REC_W{1'b0}};
-    fsc_dec_any = 1'b0;
-    fsc_dec_fit = 1'b0;
-    fsc_dec_thresh = {VL_THRESH_W{1'b0}};
-    for (rec_index = 0; rec_index < FSC_NUM_REC; rec_index = rec_index + 1) begin
-      if (fsc_rec_decide[rec_index]) begin
-        fsc_dec_rec = rec_index[FSC_REC_W-1:0];
-        fsc_dec_any = 1'b1;
-        fsc_dec_fit = fsc_rec_fit[rec_index];
-        fsc_dec_thresh = fsc_rec_thresh[rec_index];
-      end
-    end
-  end
-
+  // FSC_EN as sampled at F' of the decided frame
   assign fsc_dec_slot = fsc_dec_rec[0];
-  assign fsc_dec_used = fsc_dec_any && fsc_dec_fit && reg_fsc_cfg[VL_FSC_CFG_EN]
+  assign fsc_dec_used = fsc_dec_any && fsc_dec_fit && fsc_dec_en
                      && fsc_res_valid[fsc_dec_slot] && (fsc_res_rec[fsc_dec_slot] == fsc_dec_rec);
   assign fsc_dec_update = fsc_dec_used && (|fsc_res_live[fsc_dec_slot]);
 
@@ -520,13 +431,8 @@ module vl_fsc #(
 
   wire                                 fsc_raise_s2;
 
-  // FSC_CFG bits 15:9 hold no field
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [15:VL_FSC_CFG_EN+1] fsc_cfg_spare = reg_fsc_cfg[15:VL_FSC_CFG_EN+1];
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // The raise test takes THRESH + O from the frame's own context, which is
-  // also the context loaded at F', and THR_STEP and THR_MAX at the decision.
+  // also the context loaded at F', and THR_STEP and THR_MAX sampled at F'.
   assign fsc_raise_s2 = fsc_upd_budget && (fsc_thr_next_s2 <= {1'b0, fsc_upd_thr_max});
 
   always @(posedge clk or negedge rst_n) begin
@@ -552,7 +458,7 @@ module vl_fsc #(
     end else begin
       fsc_thr_raised <= 1'b0;
 
-      // stage 1: flags and settings at the decision edge
+      // stage 1: flags and the settings of the decided frame
       fsc_upd_s1 <= fsc_dec_update;
       if (fsc_dec_update) begin
         fsc_upd_live     <= fsc_res_live[fsc_dec_slot];
@@ -560,9 +466,9 @@ module vl_fsc #(
         fsc_upd_budget   <= fsc_res_budget[fsc_dec_slot];
         fsc_upd_margin   <= fsc_res_margin[fsc_dec_slot];
         fsc_upd_thresh   <= fsc_dec_thresh;
-        fsc_upd_thr_step <= reg_fsc_thr[15:0];
-        fsc_upd_thr_max  <= reg_fsc_thr[31:16];
-        fsc_upd_wstep    <= reg_fsc_cfg[VL_FSC_STEP_W-1:0];
+        fsc_upd_thr_step <= fsc_dec_thr[15:0];
+        fsc_upd_thr_max  <= fsc_dec_thr[31:16];
+        fsc_upd_wstep    <= fsc_dec_wstep;
       end
 
       // stage 2: raised threshold, offset moved both ways

@@ -15,7 +15,7 @@ module vl_fsc_ctl #(
     input wire [ NUM_CARRIERS*2-1:0] meas_class,
     input wire [                4:0] meas_log2,
 
-    // configuration in force
+    // budgets in force, SIGNAL_FLOOR and FSC_GUARD as sampled at F'
     input wire [NUM_CARRIERS*16-1:0] reg_act_budget,
     input wire [               15:0] reg_signal_floor,
     input wire [               31:0] reg_fsc_guard,

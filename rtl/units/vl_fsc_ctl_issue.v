@@ -5,7 +5,7 @@ module vl_fsc_ctl_issue #(
     parameter integer NUM_CARRIERS = 8,
     parameter integer INDEX_W      = 3
 ) (
-    // frame sums and configuration in force
+    // frame sums, budgets in force, SIGNAL_FLOOR and FSC_GUARD sampled at F'
     input wire [NUM_CARRIERS*48-1:0] meas_acc_x,
     input wire [NUM_CARRIERS*48-1:0] meas_acc_r,
     input wire [ NUM_CARRIERS*2-1:0] meas_class,
