@@ -11,9 +11,8 @@ from adaptation import (
 from cfr import Contexts, run_pass
 from fairshare import DECIDE, WINDOW_LOG2, decide, measure_frame
 from registers import (
-    ADDR_FSC_CFG, ADDR_FSC_THR, CNT_LIM_CLIP, CNT_UNDERFLOW, CNT_UNSERVED1, CNT_UNSERVED2,
-    CTRL_ENABLE, FSC_EN, LATENCY_CLIP, LATENCY_UNDERFLOW, LATENCY_UNSERVED, SWITCH_EARLY,
-    ControlModel, carrier_tuple,
+    CNT_LIM_CLIP, CNT_UNDERFLOW, CNT_UNSERVED1, CNT_UNSERVED2, CTRL_ENABLE, FSC_EN, LATENCY_CLIP,
+    LATENCY_UNDERFLOW, LATENCY_UNSERVED, SWITCH_EARLY, ControlModel, carrier_tuple,
 )
 from readback import Readback
 from switching import apply_fixed, resolve
@@ -114,12 +113,6 @@ class Evaluation:
         self.adaptation = None
         self.run_datapath(base)
         self.uncovered.extend((0, text) for text in self.resolution.uncovered)
-        self.uncovered.extend((edge, "FSC_CFG or FSC_THR written at the decision edge %d, "
-                               "so either value may be used" % edge)
-                              for edge in self.decision_writes[:1])
-        self.uncovered.extend((edge, "FSC_GUARD written while the frame decided at edge %d "
-                               "was evaluated, so either value may be used" % edge)
-                              for edge in self.guard_writes[:1])
         if not control.hold_known and control.adapt_start is not None:
             late = [update for update in control.updates
                     if update.apply_edge >= control.adapt_start and update.discard_edge is None]
@@ -172,8 +165,6 @@ class Evaluation:
         current = base
         fresh = False
         self.used_frames = []
-        self.decision_writes = []
-        self.guard_writes = []
         self.window = [[(0, 0)] * self.params.carriers for _ in range((1 << WINDOW_LOG2) - 1)]
 
         starts = [0] + control.frames.starts(1, slots)
@@ -214,7 +205,7 @@ class Evaluation:
             return False
         if (here[2], here[3], here[7]) != (there[2], there[3], there[7]):
             return False
-        if not self.setting_at(control.fsc_cfg, decision_edge) & FSC_EN:
+        if not self.fsc_settings(next_frame)[0] & FSC_EN:
             return False
         # A commit or update occupies the edges from its request or decision
         # up to the edge before it applies, so the frame that starts at the
@@ -229,7 +220,6 @@ class Evaluation:
 
     def judge(self, frame, next_frame, current):
         control = self.control
-        decision_edge = next_frame + DECIDE
         state = control.applied(frame - 1 if frame else 0)
         carriers = [carrier_tuple(entry) for entry in state.carriers]
         x_i = self.segment.in_i[frame:next_frame]
@@ -237,13 +227,7 @@ class Evaluation:
         removed_i = x_i - current.pass2.out_i[frame:next_frame]
         removed_q = x_q - current.pass2.out_q[frame:next_frame]
         sums = measure_frame(x_i, x_q, removed_i, removed_q, carriers)
-        fsc_cfg = self.setting_at(control.fsc_cfg, decision_edge)
-        fsc_thr = self.setting_at(control.fsc_thr, decision_edge)
-        # The evaluation reads FSC_GUARD at an edge after F' that the
-        # specification leaves open, so a write in that span is not judged.
-        fsc_guard = control.fsc_guard.at(decision_edge - 1)
-        if control.fsc_guard.at(next_frame) != fsc_guard:
-            self.guard_writes.append(decision_edge)
+        fsc_cfg, fsc_thr, fsc_guard = self.fsc_settings(next_frame)
         context = control.frame_contexts_at(next_frame)
         settings = {
             "floor": fsc_cfg >> 16,
@@ -263,12 +247,11 @@ class Evaluation:
         decision.sums = sums
         return decision
 
-    def setting_at(self, timeline, edge):
-        """Register value sampled at an edge, noting a write that completes on it."""
-        value = timeline.at(edge - 1)
-        if timeline.at(edge) != value and edge not in self.decision_writes:
-            self.decision_writes.append(edge)
-        return value
+    def fsc_settings(self, next_frame):
+        """FSC_CFG, FSC_THR and FSC_GUARD as held in the cycle that ends with edge F'."""
+        control = self.control
+        return tuple(timeline.at(next_frame - 1)
+                     for timeline in (control.fsc_cfg, control.fsc_thr, control.fsc_guard))
 
     # -------------------------------------------------------------------------
     # Actuator and sample-boundary settings

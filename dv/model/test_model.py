@@ -1352,11 +1352,12 @@ def test_single_carrier_build_disabled_and_enabled_again():
 # -----------------------------------------------------------------------------
 # Update timing on model-generated traces
 # -----------------------------------------------------------------------------
-def fair_share_program(retune=None, controller_off=None):
+def fair_share_program(retune=None, controller_off=None, budgets=(2000, 4000)):
     steps = [(2, "W", 0x010, 10, 0xF), (5, "W", 0x02C, 0x00000110, 0xF),
              (8, "W", 0x030, 0x7FFF0080, 0xF)]
     edge = 11
-    for carrier, (freq, cls, budget) in enumerate(((0x08000000, 2, 2000), (0xF0000000, 1, 4000))):
+    layout = ((0x08000000, 2, budgets[0]), (0xF0000000, 1, budgets[1]))
+    for carrier, (freq, cls, budget) in enumerate(layout):
         for offset, value in ((0x0, freq), (0x4, 1 | cls << 4), (0x8, budget)):
             steps.append((edge, "W", 0x100 + 0x20 * carrier + offset, value, 0xF))
             edge += 3
@@ -1509,6 +1510,74 @@ def test_share_and_status_change_at_the_decision_edge(fair_share_run):
         assert last - first == (registers.LATENCY_COMMIT[1] - registers.LATENCY_COMMIT[0]
                                 + registers.RAISE_LATE)
         assert any(update.decision_edge == first for update in control.updates)
+
+
+# Budgets near full scale leave every carrier well inside its raise level, so
+# that a RAISE of zero turns the decision into a raise.
+ROOMY_BUDGETS = (0xFFFF, 0xFFFF)
+
+
+def settings_run(writes):
+    """Evaluation of the roomy layout with writes placed relative to a frame end."""
+    x_i, x_q = carrier_signal(FS_SLOTS)
+    segment = build_segment(Params(), x_i, x_q, np.ones(FS_SLOTS, dtype=bool),
+                            fair_share_program(budgets=ROOMY_BUDGETS) + writes)
+    return Evaluation(segment, Params(), [0])
+
+
+@pytest.fixture(scope="module")
+def roomy_run():
+    return settings_run([])
+
+
+def judged_frame(run):
+    """The second frame that decides an update, and the frame start that ends it."""
+    frame = run.control.updates[1].frame
+    return frame, run.control.frames.next_start(frame + 1)
+
+
+@pytest.mark.parametrize("case", ["floor", "enable", "guard", "weight_step"])
+def test_settings_written_at_the_edge_before_the_frame_end_are_used(roomy_run, case):
+    frame, end = judged_frame(roomy_run)
+    before = dict(roomy_run.used_frames)[frame]
+    assert not before.raised and all(before.live[:2])
+    writes = {
+        "floor": [(end - 1, "W", 0x02C, 0xFFFF0110, 0xF)],
+        "enable": [(end - 1, "W", 0x02C, 0x00000010, 0xF)],
+        "guard": [(end - 4, "W", 0x030, 0x7FFF0040, 0xF), (end - 1, "W", 0x034, 0x8FF60000, 0xF),
+                  (end, "W", 0x030, 0x7FFF0100, 0xF)],
+        "weight_step": [(end - 1, "W", 0x02C, 0x00000140, 0xF)],
+    }[case]
+    decision = dict(settings_run(writes).used_frames).get(frame)
+    if case == "floor":
+        assert decision.silent[:2] == [True, True] and not decision.update
+    elif case == "enable":
+        assert decision is None
+    elif case == "guard":
+        assert decision.raised and decision.offset == 0x40
+    else:
+        assert decision.weights != before.weights and not decision.raised
+
+
+def test_settings_written_from_the_frame_end_to_the_decision_wait_a_frame(roomy_run, tmp_path):
+    frame, end = judged_frame(roomy_run)
+    decision_edge = end + fairshare.DECIDE
+    writes = [(end, "W", 0x02C, 0xFFFF0110, 0xF), (end + 1, "W", 0x030, 0x7FFF0040, 0xF),
+              (end + 700, "W", 0x034, 0x8FF60000, 0xF), (end + 1500, "W", 0x02C, 0x00000140, 0xF),
+              (decision_edge - 1, "W", 0x02C, 0x00000010, 0xF)]
+    before = dict(roomy_run.used_frames)[frame]
+    decision = dict(settings_run(writes).used_frames)[frame]
+    assert (decision.update, decision.raised, decision.offset, decision.weights, decision.share) == (
+        before.update, before.raised, before.offset, before.weights, before.share)
+
+    # The whole check judges such writes rather than leaving them out.
+    x_i, x_q = carrier_signal(FS_SLOTS)
+    params = Params()
+    segment = generate(params, x_i, x_q, np.ones(FS_SLOTS, dtype=bool),
+                       fair_share_program(budgets=ROOMY_BUDGETS) + writes)
+    path = tmp_path / "settings.trace"
+    write_trace(path, segment, params, {"test": "settings"})
+    assert check_trace.main([str(path), "--quiet"]) == 0
 
 
 def test_check_of_weight_share_and_state_reads(tmp_path):
