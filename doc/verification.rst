@@ -775,6 +775,19 @@ Test                 Stimulus and checks
 ``fsc_update_once``  Four carriers, frames of 8,192 and ``WEIGHT_STEP`` 16. At least four
                      updates, each judged by a frame measured entirely under the one before.
                      The update period is not assumed, only its bounds.
+``fsc_sample_edge``  Three carriers with budgets at full scale, frames of 2,048. Each step
+                     writes a fair-share setting at a chosen edge around the frame start
+                     ``F'`` that ends a used frame ``F``, with a value that changes the
+                     decision on ``F`` if it is taken: a ``SIGNAL_FLOOR`` of 0xFFFF, which
+                     silences every carrier, or a ``RAISE`` of zero, which raises the
+                     threshold. Written at ``F'-1`` and restored two or five edges after
+                     ``F'``, each must change the decision. Written at ``F'`` or ``F'+1`` and
+                     kept until after the decision, each must leave it unchanged, and so
+                     must ``THR_STEP`` doubled at ``F'+2``, ``FSC_EN`` cleared at ``F'+1``
+                     and ``WEIGHT_STEP`` raised to 64 at ``F'+1``. Every write must
+                     complete at its edge. Each step checks ``UPDATE_PEND``, ``SILENT``,
+                     ``THR_RAISED`` and, for silent carriers, a zero ``SHARE``. The check
+                     judges every ``SHARE``, weight and threshold in force.
 ``fsc_build``        Short run with as many carriers as the build has, on a build of every
                      count from 1 to 8 carriers (``fsc_car1`` to ``fsc_car8``).
 ``fsc_papr``         The CFR targets on the standard layout: eight carriers of classes 1 and 2,
@@ -949,6 +962,10 @@ irq raised: <bit>, irq cleared: <bit>       ``irq_sources``, every bit but ``SOL
                                             ``CNT_OVF``
 clear meets a set: COMMIT_DONE at edge F-1  ``irq_sources``
 clear meets a set: UNDERFLOW, LIM_CLIP      ``irq_sources``
+SIGNAL_FLOOR and FSC_GUARD written at       ``fsc_sample_edge``
+F'-1, at F' and at F'+1
+FSC_THR, FSC_EN and WEIGHT_STEP written     ``fsc_sample_edge``
+inside the evaluation
 reset in a commit synthesis                 ``reset_synth``
 reset in an update synthesis, an update     ``reset_synth``
 wait

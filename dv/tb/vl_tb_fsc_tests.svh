@@ -765,6 +765,196 @@
   endtask
 
   // ==========================================================================
+  // fsc_sample_edge: settings sampled at the frame start that ends the frame
+  // ==========================================================================
+  // Budgets at full scale leave every carrier far below its raise level and
+  // inside its lower level, so only a RAISE of zero raises the threshold. A
+  // SIGNAL_FLOOR of 0xFFFF lies about 8 dB above the measured signal of each
+  // carrier, and the floor of 256 about 15 dB below it.
+  localparam int        EDGE_LOG2      = 11;
+  localparam int        EDGE_FRAMES    = 32;
+  localparam real       EDGE_RMS       = 0.15;
+  localparam int        EDGE_THRESH    = 10000;    // about 6.2 dB above the rms level
+  localparam int        EDGE_THR_STEP  = 64;
+  localparam int        EDGE_THR_MAX   = 16000;
+  localparam int        EDGE_BUDGET    = 'hFFFF;
+  localparam int        EDGE_LEAD      = 300;      // polls stop this far before a timed write
+  localparam int        EDGE_RESTORE   = 100;      // settings restored after the decision
+  localparam int        EDGE_READ      = 200;      // results read after the decision
+  localparam bit [31:0] EDGE_CFG       = {16'(FSC_FLOOR), 7'h0, 1'b1, 8'(FSC_STEP)};
+  localparam bit [31:0] EDGE_CFG_FLOOR = {16'hFFFF, 7'h0, 1'b1, 8'(FSC_STEP)};
+  localparam bit [31:0] EDGE_CFG_OFF   = {16'(FSC_FLOOR), 7'h0, 1'b0, 8'(FSC_STEP)};
+  localparam bit [31:0] EDGE_CFG_STEP  = {16'(FSC_FLOOR), 7'h0, 1'b1, 8'(8 * FSC_STEP)};
+  localparam bit [31:0] EDGE_THR       = {16'(EDGE_THR_MAX), 16'(EDGE_THR_STEP)};
+  localparam bit [31:0] EDGE_THR_WIDE  = {16'(EDGE_THR_MAX), 16'(2 * EDGE_THR_STEP)};
+  localparam bit [31:0] EDGE_GUARD     = 32'h8FF6_CB59;
+  localparam bit [31:0] EDGE_GUARD_LOW = 32'h8FF6_0000;
+
+  // writes waiting for their edge, in edge order
+  bit [11:0] fsc_plan_addr[$];
+  bit [31:0] fsc_plan_data[$];
+  int        fsc_plan_edge[$];
+  string     fsc_plan_name[$];
+
+  function void fsc_plan(bit [11:0] addr, bit [31:0] data, int at_edge, string name = "");
+    fsc_plan_addr.push_back(addr);
+    fsc_plan_data.push_back(data);
+    fsc_plan_edge.push_back(at_edge);
+    fsc_plan_name.push_back(name);
+  endfunction
+
+  // A transfer started right after edge e completes at edge e + 3
+  task fsc_write_at(bit [11:0] addr, bit [31:0] data, int at_edge, string name);
+    if (edge_now() > at_edge - 3) begin
+      tb_error($sformatf("edge %0d: too late for the write of %03x at edge %0d", edge_now(),
+                         addr, at_edge));
+      return;
+    end
+    run_until(at_edge - 3);
+    master.skip_idle = 1'b1;
+    reg_write(addr, data);
+    if (master.done_edge != at_edge)
+      tb_error($sformatf("write of %03x completed at edge %0d, wanted %0d", addr,
+                         master.done_edge, at_edge));
+    else if (name != "") cover_hit(name);
+  endtask
+
+  // The planned writes, then the outcome of frame F at its decision edge.
+  // With every carrier live an update is decided there and SILENT stays
+  // clear. With every carrier silent nothing is decided, SILENT is set and
+  // every SHARE reads zero. The check judges the values themselves.
+  task fsc_edge_step(int frame, bit live, bit raised, string what);
+    int        decision = frame + fsc_frame_length + FSC_DECIDE;
+    bit [31:0] status;
+    bit [31:0] share;
+
+    foreach (fsc_plan_edge[index]) begin
+      fsc_watch(fsc_plan_edge[index] - EDGE_LEAD);
+      fsc_write_at(fsc_plan_addr[index], fsc_plan_data[index], fsc_plan_edge[index],
+                   fsc_plan_name[index]);
+    end
+    fsc_plan_addr.delete();
+    fsc_plan_data.delete();
+    fsc_plan_edge.delete();
+    fsc_plan_name.delete();
+    fsc_watch(decision + EDGE_READ);
+
+    if (live && fsc_last_decision != decision)
+      tb_error($sformatf("%s: no update decided from frame %0d at edge %0d", what, frame,
+                         decision));
+    if (!live && fsc_last_decision == decision)
+      tb_error($sformatf("%s: update decided from frame %0d with every carrier silent", what,
+                         frame));
+    reg_read(REG_STATUS, status);
+    if (status[ST_SILENT] == live)
+      tb_error($sformatf("%s: STATUS.SILENT %0d after the decision on frame %0d", what,
+                         status[ST_SILENT], frame));
+    if (status[ST_THR_RAISED] != raised)
+      tb_error($sformatf("%s: STATUS.THR_RAISED %0d after the decision on frame %0d, expected %0d",
+                         what, status[ST_THR_RAISED], frame, raised));
+    for (int c = 0; c < fsc_carriers(); c++) begin
+      reg_read(carrier_addr(c, CAR_SHARE), share);
+      if (!live && share != 0)
+        tb_error($sformatf("%s: SHARE of silent carrier %0d %08x", what, c, share));
+    end
+    reg_write(REG_STATUS, (32'h1 << ST_SILENT) | (32'h1 << ST_THR_RAISED));
+    tb_note($sformatf("%s: frame %0d judged at edge %0d, STATUS %08x", what, frame, decision,
+                      status));
+  endtask
+
+  task test_fsc_sample_edge();
+    int frame;
+    int ends;
+    int slots = EDGE_FRAMES << EDGE_LOG2;
+    fsc_stream = new(stimulus_rng, EDGE_RMS);
+    fsc_add(-30.0, 1, 1'b0, EDGE_BUDGET);
+    fsc_add(0.0, 2, 1'b1, EDGE_BUDGET);
+    fsc_add(30.0, 1, 1'b1, EDGE_BUDGET);
+    fsc_start(slots);
+    if (fsc_carriers() < 3) begin
+      end_test("fsc_sample_edge needs three carriers");
+      return;
+    end
+
+    fsc_configure(EDGE_LOG2, EDGE_THRESH, 4, FSC_STEP, EDGE_THR_STEP, EDGE_THR_MAX);
+    for (int c = 0; c < 3; c++) fsc_write_carrier(c, 1'b1);
+    fsc_wait_offset(100);
+    fsc_commit(frame);
+    fsc_edge_step(frame, 1'b1, 1'b0, "first frame");
+
+    // floor above every carrier from F' and from F'+1 on
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_CFG, EDGE_CFG_FLOOR, ends, "SIGNAL_FLOOR written at F'");
+    fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + FSC_DECIDE + EDGE_RESTORE);
+    fsc_edge_step(frame, 1'b1, 1'b0, "floor at F'");
+
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_CFG, EDGE_CFG_FLOOR, ends + 1, "SIGNAL_FLOOR written at F'+1");
+    fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + FSC_DECIDE + EDGE_RESTORE);
+    fsc_edge_step(frame, 1'b1, 1'b0, "floor at F'+1");
+
+    // floor at F'-1, restored inside the evaluation: every carrier silent,
+    // so no update waits and the next frame is used as well
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_CFG, EDGE_CFG_FLOOR, ends - 1, "SIGNAL_FLOOR written at F'-1");
+    fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + 2);
+    fsc_edge_step(frame, 1'b0, 1'b0, "floor at F'-1");
+
+    frame += fsc_frame_length;
+    fsc_edge_step(frame, 1'b1, 1'b0, "frame after the silent one");
+
+    // RAISE of zero at F'-1, with THR_STEP changed and the guard restored
+    // inside the evaluation
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_GUARD, EDGE_GUARD_LOW, ends - 1, "FSC_GUARD written at F'-1");
+    fsc_plan(REG_FSC_THR, EDGE_THR_WIDE, ends + 2, "FSC_THR written inside the evaluation");
+    fsc_plan(REG_FSC_GUARD, EDGE_GUARD, ends + 5);
+    fsc_plan(REG_FSC_THR, EDGE_THR, ends + FSC_DECIDE + EDGE_RESTORE);
+    fsc_edge_step(frame, 1'b1, 1'b1, "guard at F'-1");
+
+    // RAISE of zero from F' and from F'+1 on
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_GUARD, EDGE_GUARD_LOW, ends, "FSC_GUARD written at F'");
+    fsc_plan(REG_FSC_GUARD, EDGE_GUARD, ends + FSC_DECIDE + EDGE_RESTORE);
+    fsc_edge_step(frame, 1'b1, 1'b0, "guard at F'");
+
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_GUARD, EDGE_GUARD_LOW, ends + 1, "FSC_GUARD written at F'+1");
+    fsc_plan(REG_FSC_GUARD, EDGE_GUARD, ends + FSC_DECIDE + EDGE_RESTORE);
+    fsc_edge_step(frame, 1'b1, 1'b0, "guard at F'+1");
+
+    // FSC_EN cleared, then a wider WEIGHT_STEP, each inside the evaluation
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_CFG, EDGE_CFG_OFF, ends + 1, "FSC_EN cleared inside the evaluation");
+    fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + FSC_DECIDE + EDGE_RESTORE);
+    fsc_edge_step(frame, 1'b1, 1'b0, "FSC_EN at F'+1");
+
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_CFG, EDGE_CFG_STEP, ends + 1, "WEIGHT_STEP written inside the evaluation");
+    fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + FSC_DECIDE + EDGE_RESTORE);
+    fsc_edge_step(frame, 1'b1, 1'b0, "WEIGHT_STEP at F'+1");
+
+    // the last update applied and polled
+    frame += 3 * fsc_frame_length;
+    if (frame + 4 * FSC_POLL > slots)
+      tb_error($sformatf("run of %0d slots ends before the last update is polled at %0d", slots,
+                         frame));
+    fsc_watch(frame + 4 * FSC_POLL);
+    figure("fsc_sample_edge", $sformatf("%0d updates decided, %0d applied, %0d raises",
+                                        fsc_decisions, fsc_applies, fsc_raises));
+    if (fsc_raises != 1) tb_error($sformatf("%0d threshold raises, expected 1", fsc_raises));
+    run_until(slots);
+  endtask
+
+  // ==========================================================================
   // fsc_retune: one carrier retuned mid-capture and mid-frame
   // ==========================================================================
   // The command is given 2,200 slots into a frame of 8,192, while a Gram

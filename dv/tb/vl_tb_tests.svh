@@ -1514,6 +1514,7 @@ class vl_tests extends vl_env;
       "fsc_silent":  test_fsc_silent();
       "fsc_cluster": test_fsc_cluster();
       "fsc_update_once": test_fsc_update_once();
+      "fsc_sample_edge": test_fsc_sample_edge();
       "fsc_retune":  test_fsc_retune();
       "fsc_build":   test_fsc_build();
       "fsc_papr":    test_fsc_papr();
