@@ -1578,7 +1578,7 @@ M35   ``vl_fsc_ctl_issue.v``  data      ``1'b0`` to ``1'b1``  ``unit:vl_fsc_ctl_
 M36   ``vl_fsc_weight.v``     control   ``!`` removed         ``fsc_car2``               yes
 M37   ``vl_fsc_weight.v``     data      ``-`` to ``+``        ``fsc_enable``             yes
 M38   ``vl_fsc.v``            control   ``==`` to ``!=``      ``fsc_update_once``        yes
-M39   ``vl_fsc.v``            data      ``1'b1`` to ``1'b0``  ``fsc_update_once``        yes
+M39   ``vl_fsc_frame.v``      data      ``1'b1`` to ``1'b0``  ``fsc_update_once``        yes
 ====  ======================  ========  ====================  =========================  ===========
 
 A row is killed when its test fails, the cycle watchdog of the testbench
