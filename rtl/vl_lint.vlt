@@ -17,3 +17,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vl_top.v" -match "*'cpg2_y_tag'"
 // The SHARE field of a root keeps only its exponent and top fraction bits,
 // and a reciprocal square root is never negative
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/vl_fsc_ctl_fp.v" -match "*'rsqrt_y'*"
+
+// The kept copy of the CFR hold is read only by the gate-level testbench
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vl_top.v" -match "*'top_cfr_hold'"

@@ -705,4 +705,11 @@ module vl_top #(
 
   assign irq = seq_irq;
 
+  // CFR hold for gate-level runs
+  // Synthesis renames the hold flop, so a kept copy that nothing in the
+  // design reads gives the testbench a net of fixed name.
+  (* keep *) wire top_cfr_hold;
+
+  assign top_cfr_hold = seq_cfr_hold;
+
 endmodule
