@@ -1095,9 +1095,12 @@ through the actuator. ``regs`` reads every reset value and register, and
 trace is checked by the model exactly as in an RTL run. The unit checkers of
 ``vl_bind.sv`` are left out, because their units and internal signals are
 flattened away. ``vl_axis_chk`` and ``vl_apb_chk`` stay bound to the ports.
-The CFR hold of the ``H`` records is read from the output of its flop in the
-netlist, so a renamed flop stops the build. The run does not cover the
-adaptation loop, the fair-share controller or the other tests of the list.
+The CFR hold of the ``H`` records is read from ``top_cfr_hold``, a copy of
+``seq_cfr_hold`` in ``vl_top`` that nothing in the design reads. Its ``keep``
+attribute holds the net in the netlist under that name and in true polarity,
+so the probe names no generated cell. The hold stays low throughout all
+three tests. The run does not cover the adaptation loop, the fair-share
+controller or the other tests of the list.
 
 ``make xstart`` runs the testbench ``dv/gate/vl_xstart_tb.sv``. Reset falls
 before the first clock edge and is held for 16 cycles. After its release the

@@ -2,12 +2,10 @@
 // vl_tb_probe_gate.sv : CFR hold read from the synthesized netlist
 // ============================================================================
 
-// The netlist keeps the sequencer's CFR hold in one flop of true polarity,
-// which drives only the complement on QN. A renamed flop fails the build.
+// Synthesis keeps top_cfr_hold by name and in true polarity, so the probe
+// names no generated flop instance.
 module vl_tb_probe_gate;
-  wire probe_hold_n = tb.dut.\u_seq.u_adapt.seq_cfr_hold$_DFFE_PN0P_ .QN;
-
-  always_comb tb.sys.cfr_hold = ~probe_hold_n;
+  always_comb tb.sys.cfr_hold = tb.dut.top_cfr_hold;
 endmodule
 
 bind tb vl_tb_probe_gate u_tb_probe ();
