@@ -37,9 +37,8 @@ module vl_ram_1r1w #(
       // =======================================================================
       // Flop array
       // =======================================================================
-      reg  [WIDTH-1:0] ram_mem         [0:DEPTH-1];
-      reg  [WIDTH-1:0] ram_rd_data;
-      wire             ram_rd_in_range;
+      reg [WIDTH-1:0] ram_mem     [0:DEPTH-1];
+      reg [WIDTH-1:0] ram_rd_data;
 
       // Write port
       always @(posedge clk) begin
@@ -48,25 +47,28 @@ module vl_ram_1r1w #(
         end
       end
 
-      // Read range
-      // An array short of a power of two reads zero past its last row, so
-      // that no x reaches the read port.
+      // Read port
+      // A read of the address being written returns the old word. An array
+      // short of a power of two reads zero past its last row, so that no x
+      // reaches the read port. The range test stands in the read itself,
+      // because the elaboration check does not follow it through a wire.
       if (DEPTH < (1 << ADDR_W)) begin : g_rd_short
         localparam integer RAM_LAST = DEPTH - 1;
         localparam [ADDR_W-1:0] RAM_LAST_ADDR = RAM_LAST[ADDR_W-1:0];
 
-        assign ram_rd_in_range = (rd_addr <= RAM_LAST_ADDR);
+        always @(posedge clk) begin
+          if (rd_en) begin
+            if (rd_addr <= RAM_LAST_ADDR) begin
+              ram_rd_data <= ram_mem[rd_addr];
+            end else begin
+              ram_rd_data <= {WIDTH{1'b0}};
+            end
+          end
+        end
       end else begin : g_rd_full
-        assign ram_rd_in_range = 1'b1;
-      end
-
-      // Read of the address being written returns the old word
-      always @(posedge clk) begin
-        if (rd_en) begin
-          if (ram_rd_in_range) begin
+        always @(posedge clk) begin
+          if (rd_en) begin
             ram_rd_data <= ram_mem[rd_addr];
-          end else begin
-            ram_rd_data <= {WIDTH{1'b0}};
           end
         end
       end

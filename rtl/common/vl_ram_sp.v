@@ -34,32 +34,41 @@ module vl_ram_sp #(
       // =======================================================================
       // Flop array
       // =======================================================================
-      reg  [WIDTH-1:0] ram_mem      [0:DEPTH-1];
-      reg  [WIDTH-1:0] ram_rdata;
-      wire             ram_in_range;
+      reg [WIDTH-1:0] ram_mem   [0:DEPTH-1];
+      reg [WIDTH-1:0] ram_rdata;
 
-      // Read range
-      // An array short of a power of two reads zero past its last row, so
-      // that no x reaches the read port.
-      if (DEPTH < (1 << ADDR_W)) begin : g_rd_short
-        localparam integer RAM_LAST = DEPTH - 1;
-        localparam [ADDR_W-1:0] RAM_LAST_ADDR = RAM_LAST[ADDR_W-1:0];
-
-        assign ram_in_range = (addr <= RAM_LAST_ADDR);
-      end else begin : g_rd_full
-        assign ram_in_range = 1'b1;
-      end
-
-      // A write cycle also reads, and returns the word before the write
+      // Write
       always @(posedge clk) begin
         if (en) begin
           if (we) begin
             ram_mem[addr] <= wdata;
           end
-          if (ram_in_range) begin
+        end
+      end
+
+      // Read
+      // A write cycle also reads, and returns the word before the write. An
+      // array short of a power of two reads zero past its last row, so that
+      // no x reaches the read port. The range test stands in the read
+      // itself, because the elaboration check does not follow it through a
+      // wire.
+      if (DEPTH < (1 << ADDR_W)) begin : g_rd_short
+        localparam integer RAM_LAST = DEPTH - 1;
+        localparam [ADDR_W-1:0] RAM_LAST_ADDR = RAM_LAST[ADDR_W-1:0];
+
+        always @(posedge clk) begin
+          if (en) begin
+            if (addr <= RAM_LAST_ADDR) begin
+              ram_rdata <= ram_mem[addr];
+            end else begin
+              ram_rdata <= {WIDTH{1'b0}};
+            end
+          end
+        end
+      end else begin : g_rd_full
+        always @(posedge clk) begin
+          if (en) begin
             ram_rdata <= ram_mem[addr];
-          end else begin
-            ram_rdata <= {WIDTH{1'b0}};
           end
         end
       end
