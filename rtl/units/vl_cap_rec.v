@@ -94,6 +94,7 @@ module vl_cap_rec #(
   localparam integer CAP_WAIT_W = CAP_DELAY_FIELD_W + 1;
   localparam integer CAP_F_OFFSET_INT = VL_ACT_TO_DAC - VL_CAP_RAW_PRE;
   localparam [CAP_WAIT_W-1:0] CAP_F_OFFSET = CAP_F_OFFSET_INT[CAP_WAIT_W-1:0];
+  localparam [CAP_WAIT_W-1:0] CAP_WAIT_ONE = {{(CAP_WAIT_W - 1) {1'b0}}, 1'b1};
 
   localparam integer CAP_CLIP_LSB = 16;
   localparam integer CAP_LIMIT_W = 16;
@@ -114,21 +115,31 @@ module vl_cap_rec #(
   // ===========================================================================
   // Input register
   // ===========================================================================
-  reg                 cap_u_valid_s1;
-  reg                 cap_bypass_s1;
-  reg                 cap_adc_valid_s1;
-  reg [ CAP_IQ_W-1:0] cap_u_s1;
-  reg [CAP_RAW_W-1:0] cap_adc_s1;
+  reg                  cap_u_valid_s1;
+  reg                  cap_bypass_s1;
+  reg                  cap_adc_valid_s1;
+  reg                  cap_adc_clip_s1;
+  reg  [ CAP_IQ_W-1:0] cap_u_s1;
+  reg  [CAP_RAW_W-1:0] cap_adc_s1;
 
+  wire                 cap_adc_clipped;
+
+  assign cap_adc_clipped = (adc_i == CAP_ADC_MAX) || (adc_i == CAP_ADC_MIN) ||
+      (adc_q == CAP_ADC_MAX) || (adc_q == CAP_ADC_MIN);
+
+  // The clip flag is taken from the ports, so that the clip counter does not
+  // load the sample register, which drives every feedback macro.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cap_u_valid_s1   <= 1'b0;
       cap_bypass_s1    <= 1'b0;
       cap_adc_valid_s1 <= 1'b0;
+      cap_adc_clip_s1  <= 1'b0;
     end else begin
       cap_u_valid_s1   <= act_u_valid;
       cap_bypass_s1    <= reg_dpd_bypass;
       cap_adc_valid_s1 <= adc_valid;
+      cap_adc_clip_s1  <= cap_adc_clipped;
     end
   end
 
@@ -138,43 +149,77 @@ module vl_cap_rec #(
   end
 
   // ===========================================================================
+  // Write enables
+  // ===========================================================================
+  // Each memory's write enable is a register that drives the macros alone,
+  // and the counters read a copy of it. One gate driving the 17 feedback
+  // macros and the clip counter missed the clock. The copies are kept
+  // because synthesis would otherwise join them.
+  (* keep *)reg                   cap_u_write;
+  (* keep *)reg                   cap_u_write_dup;
+  (* keep *)reg                   cap_f_write;
+  (* keep *)reg                   cap_f_write_dup;
+  reg                   cap_u_write_next;
+  reg                   cap_f_write_next;
+
+  reg  [    CAP_AW-1:0] cap_u_cnt;
+  reg  [CAP_WAIT_W-1:0] cap_f_wait;
+  reg  [    CAP_AW-1:0] cap_f_cnt;
+
+  wire [CAP_WAIT_W-1:0] cap_f_wait_start;
+
+  assign cap_f_wait_start = CAP_F_OFFSET + {1'b0, reg_cap_cfg[CAP_DELAY_FIELD_W-1:0]};
+
+  // The record phase begins after rec_start and ends after rec_last, and
+  // nothing else moves the capture state in or out of it.
+  always @(*) begin
+    cap_u_write_next = 1'b0;
+    cap_f_write_next = 1'b0;
+    if (rec_start) begin
+      cap_u_write_next = 1'b1;
+      cap_f_write_next = (cap_f_wait_start == {CAP_WAIT_W{1'b0}});
+    end else if (rec_record && !rec_last) begin
+      cap_u_write_next = cap_u_write_dup && (cap_u_cnt != CAP_U_LAST);
+      cap_f_write_next = cap_f_write_dup || (cap_f_wait == CAP_WAIT_ONE);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_u_write     <= 1'b0;
+      cap_u_write_dup <= 1'b0;
+      cap_f_write     <= 1'b0;
+      cap_f_write_dup <= 1'b0;
+    end else begin
+      cap_u_write     <= cap_u_write_next;
+      cap_u_write_dup <= cap_u_write_next;
+      cap_f_write     <= cap_f_write_next;
+      cap_f_write_dup <= cap_f_write_next;
+    end
+  end
+
+  // ===========================================================================
   // Recording
   // ===========================================================================
   reg  [                   CAP_LIMIT_W-1:0] cap_clip_limit;
-  reg  [                        CAP_AW-1:0] cap_u_cnt;
-  reg                                       cap_u_active;
-  reg  [                    CAP_WAIT_W-1:0] cap_f_wait;
-  reg  [                        CAP_AW-1:0] cap_f_cnt;
   reg  [                        CAP_AW-1:0] cap_clip_cnt;
   reg                                       cap_seen_gap;
   reg                                       cap_seen_uflow;
   reg                                       cap_seen_bypass;
-
-  wire                                      cap_u_write;
-  wire                                      cap_f_write;
-  wire                                      cap_adc_clipped;
 
   // CAP_CFG bits between PLANT_DELAY and CLIP_LIMIT are not used
   wire [CAP_CLIP_LSB-CAP_DELAY_FIELD_W-1:0] cap_cfg_spare_unused;
 
   assign cap_cfg_spare_unused = reg_cap_cfg[CAP_CLIP_LSB-1:CAP_DELAY_FIELD_W];
 
-  assign cap_u_write = rec_record && cap_u_active;
-  assign cap_f_write = rec_record && (cap_f_wait == {CAP_WAIT_W{1'b0}});
-  assign cap_adc_clipped = (cap_adc_s1[VL_ADC_W-1:0] == CAP_ADC_MAX) ||
-      (cap_adc_s1[VL_ADC_W-1:0] == CAP_ADC_MIN) ||
-      (cap_adc_s1[CAP_RAW_W-1:VL_ADC_W] == CAP_ADC_MAX) ||
-      (cap_adc_s1[CAP_RAW_W-1:VL_ADC_W] == CAP_ADC_MIN);
-
   assign rec_u_write = cap_u_write;
   assign rec_f_write = cap_f_write;
-  assign rec_last = cap_f_write && (cap_f_cnt == CAP_F_LAST);
+  assign rec_last = cap_f_write_dup && (cap_f_cnt == CAP_F_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cap_clip_limit  <= {CAP_LIMIT_W{1'b0}};
       cap_u_cnt       <= {CAP_AW{1'b0}};
-      cap_u_active    <= 1'b0;
       cap_f_wait      <= {CAP_WAIT_W{1'b0}};
       cap_f_cnt       <= {CAP_AW{1'b0}};
       cap_clip_cnt    <= {CAP_AW{1'b0}};
@@ -184,26 +229,24 @@ module vl_cap_rec #(
     end else if (rec_start) begin
       cap_clip_limit  <= reg_cap_cfg[CAP_CLIP_LSB+:CAP_LIMIT_W];
       cap_u_cnt       <= {CAP_AW{1'b0}};
-      cap_u_active    <= 1'b1;
-      cap_f_wait      <= CAP_F_OFFSET + {1'b0, reg_cap_cfg[CAP_DELAY_FIELD_W-1:0]};
+      cap_f_wait      <= cap_f_wait_start;
       cap_f_cnt       <= {CAP_AW{1'b0}};
       cap_clip_cnt    <= {CAP_AW{1'b0}};
       cap_seen_gap    <= 1'b0;
       cap_seen_uflow  <= 1'b0;
       cap_seen_bypass <= 1'b0;
-    end else if (rec_record) begin
-      if (cap_u_write) begin
+    end else begin
+      if (cap_u_write_dup) begin
         cap_u_cnt <= cap_u_cnt + 1'b1;
-        if (cap_u_cnt == CAP_U_LAST) cap_u_active <= 1'b0;
         if (!cap_u_valid_s1) cap_seen_uflow <= 1'b1;
         if (cap_bypass_s1) cap_seen_bypass <= 1'b1;
       end
-      if (!cap_f_write) begin
-        cap_f_wait <= cap_f_wait - 1'b1;
-      end else begin
+      if (cap_f_write_dup) begin
         cap_f_cnt <= cap_f_cnt + 1'b1;
         if (!cap_adc_valid_s1) cap_seen_gap <= 1'b1;
-        if (cap_adc_valid_s1 && cap_adc_clipped) cap_clip_cnt <= cap_clip_cnt + 1'b1;
+        if (cap_adc_valid_s1 && cap_adc_clip_s1) cap_clip_cnt <= cap_clip_cnt + 1'b1;
+      end else if (rec_record) begin
+        cap_f_wait <= cap_f_wait - 1'b1;
       end
     end
   end
