@@ -265,4 +265,9 @@ R5-8    The header check left out the reset words of  low        The 11 nonzero 
         the read-write registers
 R5-9    The README gave no prerequisites and no way   low        Both added (``make test-sim ONLY=...``)         a clean clone with an empty HOME: ``make
         to run one test                                                                                          lint``, ``make elab``, one test
+R5-10   The feedback capture write enable drove the   medium     Both capture write enables are registered a     ``make synth`` (+93.3 ps), nine
+        17 feedback macros and the clip, gap and                 cycle ahead and the counters read kept          ``adapt_`` traces byte-identical
+        sample counters through one gate that                    copies. The ADC clip flag is registered from    (``adapt_clip``, ``adapt_gap``,
+        synthesis left unbuffered, 112.3 ps short at             the port beside the sample                      ``adapt_uflow``, ``adapt_bypass`` and
+        the 2,083 ps clock                                                                                       five more), mutant M23
 ======  ============================================  =========  ==============================================  ==========================================

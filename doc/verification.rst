@@ -1422,7 +1422,7 @@ The proofs leave out the following:
 9. Layout and equivalence
 =========================
 
-The full-size design holds 753,063 cells after ``make synth``. A design past
+The full-size design holds 753,477 cells after ``make synth``. A design past
 40,000 cells is laid out unit by unit or at reduced sizes, so ``make pnr``
 lays it out unit by unit. Every unit is synthesized at the slow
 corner on its own, placed and routed by the stock OpenROAD flow on ASAP7 with
