@@ -59,23 +59,23 @@ module vl_fsc_frame (
   // ---------------------------------------------------------------------------
   // Frame sequence
   // ---------------------------------------------------------------------------
-  reg                      fsc_frame_started;
-  reg  [    FSC_REC_W-1:0] fsc_frame_seq;
-  wire [    FSC_REC_W-1:0] fsc_frame_next;
-  wire [    FSC_REC_W-1:0] fsc_frame_prev;
-  wire [    FSC_CFG_W-1:0] fsc_ctx_cfg;
-  wire                     fsc_disturb;
+  reg                       fsc_frame_started;
+  reg  [     FSC_REC_W-1:0] fsc_frame_seq;
+  wire [     FSC_REC_W-1:0] fsc_frame_next;
+  wire [     FSC_REC_W-1:0] fsc_frame_prev;
+  wire [     FSC_CFG_W-1:0] fsc_ctx_cfg;
+  wire                      fsc_disturb;
 
-  wire [  FSC_NUM_REC-1:0] fsc_rec_decide;
-  wire [  FSC_NUM_REC-1:0] fsc_rec_fit;
-  wire [  VL_THRESH_W-1:0] fsc_rec_thresh [0:FSC_NUM_REC-1];
+  wire [   FSC_NUM_REC-1:0] fsc_rec_decide;
+  wire [   FSC_NUM_REC-1:0] fsc_rec_fit;
+  wire [   VL_THRESH_W-1:0] fsc_rec_thresh                                  [0:FSC_NUM_REC-1];
 
   // settings sampled at F', one set per record
-  wire [VL_FSC_STEP_W-1:0] fsc_set_wstep  [0:FSC_NUM_REC-1];
-  wire [  FSC_NUM_REC-1:0] fsc_set_en;
-  wire [  FSC_FLOOR_W-1:0] fsc_set_floor  [0:FSC_NUM_REC-1];
-  wire [             31:0] fsc_set_thr    [0:FSC_NUM_REC-1];
-  wire [             31:0] fsc_set_guard  [0:FSC_NUM_REC-1];
+  wire [ VL_FSC_STEP_W-1:0] fsc_set_wstep                                   [0:FSC_NUM_REC-1];
+  wire [   FSC_NUM_REC-1:0] fsc_set_en;
+  wire [   FSC_FLOOR_W-1:0] fsc_set_floor                                   [0:FSC_NUM_REC-1];
+  wire [              31:0] fsc_set_thr                                     [0:FSC_NUM_REC-1];
+  wire [              31:0] fsc_set_guard                                   [0:FSC_NUM_REC-1];
 
   // A frame is spoiled by commit or update activity in any cycle from the one
   // after its frame-start cycle through its decision cycle. A commit or update
