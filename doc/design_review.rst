@@ -229,8 +229,9 @@ R4-18   The reciprocal square root of the fair-share  medium     Met by the buil
 =================
 
 A reading of the synthesis and equivalence reports, a trial of the README on
-a clean clone and a long mixed run found the cases below. None changes the
-behaviour at the ports.
+a clean clone, a long mixed run and a reading of the fair-share timing found
+the cases below. Only R5-11 changes the behaviour at the ports, by stating
+the edge at which the fair-share settings are taken.
 
 ======  ============================================  =========  ==============================================  ==========================================
 ID      Failing case                                  Severity   Fix                                             Test or run
@@ -270,4 +271,19 @@ R5-10   The feedback capture write enable drove the   medium     Both capture wr
         sample counters through one gate that                    copies. The ADC clip flag is registered from    (``adapt_clip``, ``adapt_gap``,
         synthesis left unbuffered, 112.3 ps short at             the port beside the sample                      ``adapt_uflow``, ``adapt_bypass`` and
         the 2,083 ps clock                                                                                       five more), mutant M23
+R5-11   A host write of ``FSC_GUARD`` or              medium     ``FSC_CFG``, ``FSC_THR`` and ``FSC_GUARD`` are  ``fsc_sample_edge`` (writes at F'-1, F',
+        ``SIGNAL_FLOOR`` between the frame start                 sampled at ``F'`` into each frame record, and   F'+1 and inside the evaluation), the
+        ``F'`` and the decision edge could apply to              the evaluation and the decision read only the   model's self-tests, the assertions of
+        part of one evaluation, and the model left               record                                          ``vl_fsc_chk``
+        such a write unchecked
+R5-12   The elaboration check warned that the 28-row  low        The range test stands inline in the read        ``make elab``, ``make
+        flop RAMs could be read past their last row,                                                             pnr-vl_nwt-default`` (proved),
+        because it did not follow the range guard                                                                ``vl_nwt_tb``, ``adapt_step``,
+        held in a wire                                                                                           ``adapt_solve``
+R5-13   The gate-level CFR hold probe named a flop    low        A kept copy of the hold at the top level        ``make gls`` (3 of 3, traces equal to
+        instance of the netlist, so a resynthesis                (``top_cfr_hold``) gives a net of fixed name    the RTL traces), ``make xstart``
+        that renamed it stopped ``make gls``
+R5-14   The header check compared addresses and       low        A sweep of the register unit in two builds      ``make test-header`` (589 fields), a
+        reset words only, so a wrong field mask or               gives the bits each word stores, returns or     header with one mask or one shift
+        shift in the C header passed                             acts on, and every field is compared            changed, run by hand
 ======  ============================================  =========  ==============================================  ==========================================
