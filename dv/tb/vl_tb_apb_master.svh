@@ -24,7 +24,9 @@ class vl_apb_master;
   // returns with aborted set.
   task transfer(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
                 output bit [31:0] rdata, output bit err);
-    int idle = skip_idle ? 0 : rng.range(0, idle_max);
+    int        idle = skip_idle ? 0 : rng.range(0, idle_max);
+    bit [31:0] bus_data;
+    bit [ 2:0] bus_prot;
     aborted = 1'b0;
     rdata = '0;
     err = 1'b0;
@@ -37,13 +39,11 @@ class vl_apb_master;
     end
 
     // setup phase
-    vif.psel    <= 1'b1;
-    vif.penable <= 1'b0;
-    vif.pwrite  <= write;
-    vif.paddr   <= addr;
-    vif.pwdata  <= write ? wdata : rng.word();
-    vif.pstrb   <= write ? strb : 4'b0000;
-    vif.pprot   <= 3'(rng.below(8));
+    bus_data = write ? wdata : rng.word();
+    bus_prot = 3'(rng.below(8));
+    vif.drive_psel(1'b1);
+    vif.drive_penable(1'b0);
+    vif.drive_request(write, addr, bus_data, write ? strb : 4'b0000, bus_prot);
     @(posedge vif.clk or negedge vif.rst_n);
     if (!vif.rst_n) begin
       drop();
@@ -51,7 +51,7 @@ class vl_apb_master;
     end
 
     // access phase until pready
-    vif.penable <= 1'b1;
+    vif.drive_penable(1'b1);
     forever begin
       @(posedge vif.clk or negedge vif.rst_n);
       if (!vif.rst_n) begin
@@ -65,14 +65,14 @@ class vl_apb_master;
     err = vif.pslverr;
     done_edge = vif.edge_num;
     transfers++;
-    vif.psel    <= 1'b0;
-    vif.penable <= 1'b0;
+    vif.drive_psel(1'b0);
+    vif.drive_penable(1'b0);
   endtask
 
   function void drop();
     aborted = 1'b1;
-    vif.psel    <= 1'b0;
-    vif.penable <= 1'b0;
+    vif.drive_psel(1'b0);
+    vif.drive_penable(1'b0);
   endfunction
 
   task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, output bit err);

@@ -101,7 +101,7 @@ class vl_axis_source;
 
       // AXI4-Stream requires tvalid low in reset
       if (!vif.rst_n) begin
-        vif.tvalid <= 1'b0;
+        vif.drive_tvalid(1'b0);
         gap_left = 0;
         continue;
       end
@@ -121,13 +121,13 @@ class vl_axis_source;
 
       if (paused || gap_left > 0) begin
         if (gap_left > 0) gap_left--;
-        vif.tvalid <= 1'b0;
+        vif.drive_tvalid(1'b0);
       end else if (vif.tvalid && rng.chance(gap_per_mille)) begin
         gap_left = rng.range(1, gap_max) - 1;
-        vif.tvalid <= 1'b0;
+        vif.drive_tvalid(1'b0);
       end else begin
-        vif.tvalid <= 1'b1;
-        vif.tdata  <= next_sample(first_peak, last_peak);
+        vif.drive_tvalid(1'b1);
+        vif.drive_tdata(next_sample(first_peak, last_peak));
         pending_first = first_peak;
         pending_last = last_peak;
       end

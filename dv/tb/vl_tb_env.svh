@@ -113,11 +113,11 @@ class vl_env;
     if (sys.in_segment) begin
       segment_edge++;
       record_edge(segment_edge);
-      axis.edge_num <= segment_edge + 1;
-      apb.edge_num  <= segment_edge + 1;
+      axis.drive_edge_num(segment_edge + 1);
+      apb.drive_edge_num(segment_edge + 1);
     end else begin
-      axis.edge_num <= -1;
-      apb.edge_num  <= -1;
+      axis.drive_edge_num(-1);
+      apb.drive_edge_num(-1);
     end
     if (plant.enabled) drive_feedback(sys.in_segment ? segment_edge : -1);
   endfunction
@@ -138,9 +138,7 @@ class vl_env;
     shortint adc_q;
     plant.step(edge_num, sys.dac_valid === 1'b1, shortint'(sys.dac_i), shortint'(sys.dac_q), valid,
                adc_i, adc_q);
-    sys.adc_valid <= valid;
-    sys.adc_i <= adc_i[13:0];
-    sys.adc_q <= adc_q[13:0];
+    sys.drive_adc(valid, adc_i[13:0], adc_q[13:0]);
     if (edge_num >= window_first && edge_num <= window_last && window_first >= 0) begin
       window_re[edge_num-window_first] = plant.out_re;
       window_im[edge_num-window_first] = plant.out_im;
