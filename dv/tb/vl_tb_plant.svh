@@ -29,6 +29,11 @@ class vl_amplifier;
   real history_re[PA_TAPS];
   real history_im[PA_TAPS];
 
+  // drift gain of the last drift_db seen, kept so that the power is taken
+  // once per setting rather than once per sample
+  real drift_gain = 1.0;
+  real drift_gain_db = 0.0;
+
   function new();
     // order 1
     coef_re[0] = '{1.0, 0.04, -0.01};
@@ -88,12 +93,18 @@ class vl_amplifier;
   endfunction
 
   function void step(real x_re, real x_im, output real y_re, output real y_im);
-    real scale = drive * $pow(10.0, drift_db / 20.0);
+    real scale;
     real out_re = 0.0;
     real out_im = 0.0;
     real thermal_re;
     real thermal_im;
     real held_re;
+
+    if (drift_db != drift_gain_db) begin
+      drift_gain = $pow(10.0, drift_db / 20.0);
+      drift_gain_db = drift_db;
+    end
+    scale = drive * drift_gain;
 
     for (int m = PA_TAPS - 1; m > 0; m--) begin
       history_re[m] = history_re[m-1];
@@ -184,6 +195,11 @@ class vl_receiver;
   int    position;
   int    clipped;
 
+  // rotation of the last phase_deg seen, for the same reason as drift_gain
+  real   rotation_deg = 0.0;
+  real   rotation_cos = 1.0;
+  real   rotation_sin = 0.0;
+
   function new(vl_rng rng);
     this.rng = rng;
     foreach (ring_re[index]) begin
@@ -251,12 +267,19 @@ class vl_receiver;
                        output shortint adc_q);
     real acc_re = 0.0;
     real acc_im = 0.0;
-    real angle = phase_deg * PI / 180.0;
     real scale = gain * ADC_SCALE * (overdrive ? overdrive_gain : 1.0);
-    real rot_re = scale * $cos(angle);
-    real rot_im = scale * $sin(angle);
+    real rot_re;
+    real rot_im;
     real sigma = noise_burst ? burst_noise_lsb : noise_lsb;
     int  index;
+
+    if (phase_deg != rotation_deg) begin
+      rotation_cos = $cos(phase_deg * PI / 180.0);
+      rotation_sin = $sin(phase_deg * PI / 180.0);
+      rotation_deg = phase_deg;
+    end
+    rot_re = scale * rotation_cos;
+    rot_im = scale * rotation_sin;
 
     for (int k = 0; k < RX_TAPS; k++) begin
       index = (position - bulk_delay - k + 2 * RX_RING) % RX_RING;
