@@ -34,10 +34,17 @@ module vl_act_chk #(
   // ---------------------------------------------------------------------------
   // Cycles since reset and slot history
   // ---------------------------------------------------------------------------
-  // Entry n of a history holds the value sampled n + 1 cycles earlier.
+  // Entry n of a history holds the value sampled n + 1 cycles earlier. The
+  // input samples go through a ring of VL_ACT_LAT - 1 entries into
+  // chk_u_last, which holds entry VL_ACT_LAT - 1 of such a history. A shifted
+  // array would cost Verilator a copy of every entry on every edge.
+  localparam int CHK_U_RING = VL_ACT_LAT - 1;
+
   int                          chk_cycles;
   logic [      VL_ACT_LAT-1:0] chk_valid_hist;
-  logic [                31:0] chk_u_hist      [VL_ACT_LAT];
+  logic [                31:0] chk_u_ring      [CHK_U_RING];
+  logic [                31:0] chk_u_last;
+  int                          chk_u_ptr;
   logic [  CHK_BANK_CARRY-1:0] chk_bank_hist;
   logic [CHK_BYPASS_CARRY-1:0] chk_bypass_hist;
 
@@ -55,10 +62,14 @@ module vl_act_chk #(
     chk_valid_hist  <= {chk_valid_hist[VL_ACT_LAT-2:0], u_valid};
     chk_bank_hist   <= {chk_bank_hist[CHK_BANK_CARRY-2:0], act_bank_s18};
     chk_bypass_hist <= {chk_bypass_hist[CHK_BYPASS_CARRY-2:0], act_bypass_s43};
-    chk_u_hist[0]   <= {u_q, u_i};
-    for (int slot = 1; slot < VL_ACT_LAT; slot++) begin
-      chk_u_hist[slot] <= chk_u_hist[slot-1];
-    end
+  end
+
+  // The pointer runs through reset, and any start value enters the range
+  // within one edge
+  always_ff @(posedge clk) begin
+    chk_u_last <= chk_u_ring[chk_u_ptr];
+    chk_u_ring[chk_u_ptr] <= {u_q, u_i};
+    chk_u_ptr <= (chk_u_ptr < 0 || chk_u_ptr >= CHK_U_RING - 1) ? 0 : chk_u_ptr + 1;
   end
 
   // ---------------------------------------------------------------------------
@@ -105,7 +116,7 @@ module vl_act_chk #(
   // ---------------------------------------------------------------------------
   assert property (@(posedge clk) disable iff (!rst_n)
       ((chk_cycles >= VL_ACT_LAT) && act_y_valid && chk_bypass_hist[CHK_BYPASS_CARRY-1])
-      |-> ({act_y_q, act_y_i} == chk_u_hist[VL_ACT_LAT-1]))
+      |-> ({act_y_q, act_y_i} == chk_u_last))
   else $error("bypassed output differs from its input");
 
   assert property (@(posedge clk) disable iff (!rst_n)

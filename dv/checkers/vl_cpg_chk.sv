@@ -68,30 +68,40 @@ module vl_cpg_chk (
   // ---------------------------------------------------------------------------
   // Removed signal
   // ---------------------------------------------------------------------------
-  logic signed [VL_REMOVED_W-1:0] chk_x_i_pipe[VL_PASS_LAT];
-  logic signed [VL_REMOVED_W-1:0] chk_x_q_pipe[VL_PASS_LAT];
-  logic signed [VL_REMOVED_W-1:0] chk_r_i_pipe[VL_PASS_LAT];
-  logic signed [VL_REMOVED_W-1:0] chk_r_q_pipe[VL_PASS_LAT];
+  // The inputs of the pass latency before are kept in rings of
+  // VL_PASS_LAT - 1 entries and a last register, not in shifted arrays,
+  // because Verilator copies every entry of a shifted array on every edge.
+  // The last registers hold what the last stage of such an array would.
+  localparam int CHK_RING = VL_PASS_LAT - 1;
+
+  logic signed [VL_REMOVED_W-1:0] chk_x_i_ring[CHK_RING];
+  logic signed [VL_REMOVED_W-1:0] chk_x_q_ring[CHK_RING];
+  logic signed [VL_REMOVED_W-1:0] chk_r_i_ring[CHK_RING];
+  logic signed [VL_REMOVED_W-1:0] chk_r_q_ring[CHK_RING];
+  logic signed [VL_REMOVED_W-1:0] chk_x_i_last;
+  logic signed [VL_REMOVED_W-1:0] chk_x_q_last;
+  logic signed [VL_REMOVED_W-1:0] chk_r_i_last;
+  logic signed [VL_REMOVED_W-1:0] chk_r_q_last;
   logic signed [VL_REMOVED_W-1:0] chk_r_i_expect;
   logic signed [VL_REMOVED_W-1:0] chk_r_q_expect;
+  int                             chk_ring_ptr;
 
+  // The pointer runs through reset like the data, and any start value
+  // enters the range within one edge
   always_ff @(posedge clk) begin
-    chk_x_i_pipe[0] <= VL_REMOVED_W'($signed(x_i));
-    chk_x_q_pipe[0] <= VL_REMOVED_W'($signed(x_q));
-    chk_r_i_pipe[0] <= r_in_i;
-    chk_r_q_pipe[0] <= r_in_q;
-    for (int stage = 1; stage < VL_PASS_LAT; stage++) begin
-      chk_x_i_pipe[stage] <= chk_x_i_pipe[stage-1];
-      chk_x_q_pipe[stage] <= chk_x_q_pipe[stage-1];
-      chk_r_i_pipe[stage] <= chk_r_i_pipe[stage-1];
-      chk_r_q_pipe[stage] <= chk_r_q_pipe[stage-1];
-    end
+    chk_x_i_last <= chk_x_i_ring[chk_ring_ptr];
+    chk_x_q_last <= chk_x_q_ring[chk_ring_ptr];
+    chk_r_i_last <= chk_r_i_ring[chk_ring_ptr];
+    chk_r_q_last <= chk_r_q_ring[chk_ring_ptr];
+    chk_x_i_ring[chk_ring_ptr] <= VL_REMOVED_W'($signed(x_i));
+    chk_x_q_ring[chk_ring_ptr] <= VL_REMOVED_W'($signed(x_q));
+    chk_r_i_ring[chk_ring_ptr] <= r_in_i;
+    chk_r_q_ring[chk_ring_ptr] <= r_in_q;
+    chk_ring_ptr <= (chk_ring_ptr < 0 || chk_ring_ptr >= CHK_RING - 1) ? 0 : chk_ring_ptr + 1;
   end
 
-  assign chk_r_i_expect = chk_r_i_pipe[VL_PASS_LAT-1] + chk_x_i_pipe[VL_PASS_LAT-1]
-                          - VL_REMOVED_W'($signed(cpg_y_i));
-  assign chk_r_q_expect = chk_r_q_pipe[VL_PASS_LAT-1] + chk_x_q_pipe[VL_PASS_LAT-1]
-                          - VL_REMOVED_W'($signed(cpg_y_q));
+  assign chk_r_i_expect = chk_r_i_last + chk_x_i_last - VL_REMOVED_W'($signed(cpg_y_i));
+  assign chk_r_q_expect = chk_r_q_last + chk_x_q_last - VL_REMOVED_W'($signed(cpg_y_q));
 
   a_removed_sum :
   assert property (@(posedge clk) disable iff (!rst_n)

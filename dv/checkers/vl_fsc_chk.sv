@@ -256,6 +256,20 @@ module vl_fsc_chk #(
     end
   end
 
+  // seq_frame_start of VL_FSC_DECIDE + 1 edges before, through a ring of
+  // VL_FSC_DECIDE entries. $past of that depth costs Verilator a copy of
+  // every stage on every edge.
+  logic chk_frame_ring[VL_FSC_DECIDE];
+  logic chk_frame_old;
+  int   chk_frame_ptr;
+
+  always_ff @(posedge clk) begin
+    chk_frame_old <= chk_frame_ring[chk_frame_ptr];
+    chk_frame_ring[chk_frame_ptr] <= seq_frame_start;
+    chk_frame_ptr <= (chk_frame_ptr < 0 || chk_frame_ptr >= VL_FSC_DECIDE - 1) ? 0 :
+        chk_frame_ptr + 1;
+  end
+
   a_update_swap_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       fsc_update_swap |-> seq_frame_start && !seq_cfr_hold)
@@ -278,7 +292,7 @@ module vl_fsc_chk #(
 
   a_decision_edge :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fsc_dec_update |-> $past(seq_frame_start, VL_FSC_DECIDE + 1))
+      fsc_dec_update |-> chk_frame_old)
   else $error("update decided away from edge F' + VL_FSC_DECIDE");
 
   a_decision_quiet :
