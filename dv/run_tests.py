@@ -27,9 +27,14 @@ TOP = "tb"
 PARAMETERS = ("NUM_CARRIERS", "DPD_ORDER", "DPD_MEMORY", "CAP_DEPTH")
 DEFINE_PREFIX = "TB_"
 
+# Large functions are split before the C++ compile, because the compiler's
+# time grows faster than the size of a function: the unsplit sequential blocks
+# took over 1,000 CPU seconds per build. Every delay of the testbench is
+# nonzero, so the scheduler leaves out the #0 support, which costs run time.
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique", "-O2",
+    "--output-split-cfuncs", "1000", "--no-sched-zero-delay",
 ]
 VERILATOR_RANDOM_INIT = ["+verilator+rand+reset+2"]
 VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user", os.path.join(ROOT, "dv", "coverage.vlt")]
