@@ -18,7 +18,7 @@ include tools/tools.mk
 include syn/libs.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-header \
-        test-sim test-unit test-verilator coverage formal targets synth gls xstart \
+        test-sim test-unit test-verilator test-top coverage formal targets synth gls xstart \
         gate-netlist pnr pnr-report mutants mutants-prove tables clean
 
 all: lint test elab
@@ -43,7 +43,15 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-model test-header test-sim test-unit test-verilator
+test: test-model test-header test-unit test-top
+
+# The top-level list in the simulator and in Verilator from one pool of JOBS
+# jobs, so that the Verilator builds overlap the simulator runs
+test-top:
+	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/sim -j $(JOBS) \
+	    --sim '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+	    --sim-define '$(SIM_DEFINE)' \
+	    --verilator --verilator-out $(BUILD)/verilator --coverage $(if $(ONLY),--only $(ONLY))
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model/test_model.py dv/model/test_cfr_figures.py
@@ -92,7 +100,7 @@ test-unit: $(FSC_CTL_VECTORS)
 # The Verilator run always collects RTL coverage, so that make coverage only
 # merges and judges the files it left in each test folder
 test-verilator:
-	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/verilator -j $(JOBS) \
+	$(PYTHON) dv/run_tests.py --list $(TESTS) --out $(BUILD)/verilator -j $(JOBS) $(if $(ONLY),--only $(ONLY)) \
 	    --verilator --coverage
 
 # ----------------------------------------------------------------------------

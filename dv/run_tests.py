@@ -9,20 +9,26 @@ model check accepts its trace. The simulator command is a template with the
 fields {flist}, {top}, {seed}, {defines} and {plusargs}. A failing test named
 in the known-failure list is reported with its listed reason and is not
 counted as a failure.
+
+The simulator and Verilator can run the list together from one pool of jobs.
+Jobs start longest first, by the CPU seconds of the cost list, and every run
+records its own CPU seconds in costs.txt of its output folder.
 """
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TB_LIST = os.path.join("dv", "tb.f")
 CHECKER = os.path.join("dv", "model", "check_trace.py")
+COSTS = os.path.join("dv", "cases", "costs.txt")
 TOP = "tb"
 PARAMETERS = ("NUM_CARRIERS", "DPD_ORDER", "DPD_MEMORY", "CAP_DEPTH")
 DEFINE_PREFIX = "TB_"
@@ -39,6 +45,7 @@ VERILATOR_BUILD = [
 VERILATOR_RANDOM_INIT = ["+verilator+rand+reset+2"]
 VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user", os.path.join(ROOT, "dv", "coverage.vlt")]
 COVERAGE_FILE = "coverage.dat"
+POLL_SECONDS = 0.2
 
 
 # ----------------------------------------------------------------------------
@@ -111,6 +118,24 @@ def read_list(path):
     return tests
 
 
+def read_costs(path):
+    """CPU seconds by engine and name; a missing file only loses the order."""
+    costs = {"sim": {}, "verilator": {}}
+    if not os.path.exists(path):
+        return costs
+    for number, line in enumerate(open(path), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) != 3:
+            sys.exit(f"{path}:{number}: expected a name and two costs")
+        for engine, value in zip(("sim", "verilator"), fields[1:]):
+            if value != "-":
+                costs[engine][fields[0]] = float(value)
+    return costs
+
+
 # ----------------------------------------------------------------------------
 # File list: nested lists flattened, paths made absolute from the root
 # ----------------------------------------------------------------------------
@@ -141,19 +166,34 @@ def write_flist(folder, tb_list=TB_LIST):
 # Running
 # ----------------------------------------------------------------------------
 def run_logged(command, folder, log_name, timeout):
-    started = time.time()
+    """Run one command; return its status (None on a time-out) and CPU seconds.
+
+    The command gets its own process group, so that a time-out also ends the
+    compilers and simulators it started.
+    """
     with open(os.path.join(folder, log_name), "w") as log:
         log.write(" ".join(shlex.quote(part) for part in command) + "\n")
         log.flush()
         try:
-            status = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            status = None
+            process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
         except OSError as error:
             log.write(f"cannot start: {error}\n")
-            status = 127
-    return status, time.time() - started
+            return 127, 0.0
+        deadline = time.monotonic() + timeout
+        while True:
+            pid, code, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, code, usage = os.wait4(process.pid, 0)
+                process.returncode = os.waitstatus_to_exitcode(code)
+                log.write(f"timed out after {timeout} s\n")
+                return None, usage.ru_utime + usage.ru_stime
+            time.sleep(POLL_SECONDS)
+        process.returncode = os.waitstatus_to_exitcode(code)
+        return process.returncode, usage.ru_utime + usage.ru_stime
 
 
 def test_plusargs(test, trace):
@@ -181,16 +221,16 @@ def simulator_command(test, arguments, folder, trace):
 
 
 def verilator_build(key, sample, arguments, build_jobs):
-    folder = os.path.join(arguments.out, "build_" + key)
+    folder = os.path.join(arguments.verilator_out, "build_" + key)
     os.makedirs(folder, exist_ok=True)
     coverage = VERILATOR_COVERAGE if arguments.coverage else []
     command = VERILATOR_BUILD + coverage + shlex.split(arguments.verilator_options) + [
         "-f", write_flist(folder), "--top-module", TOP, "--Mdir", "obj", "-o", "Vtb",
         "--build-jobs", str(build_jobs),
     ] + defines(sample, "+define+{name}={value}")
-    status, _ = run_logged(command, folder, "build.log", arguments.timeout)
+    status, cpu = run_logged(command, folder, "build.log", arguments.timeout)
     binary = os.path.join(folder, "obj", "Vtb")
-    return binary if status == 0 and os.path.exists(binary) else None
+    return (binary if status == 0 and os.path.exists(binary) else None), cpu
 
 
 def verilator_command(test, binary, trace, coverage):
@@ -205,17 +245,17 @@ def verilator_command(test, binary, trace, coverage):
 def check_trace(trace, folder, timeout):
     checker = os.path.join(ROOT, CHECKER)
     if not os.path.exists(checker):
-        return False, "reference model check missing"
+        return False, "reference model check missing", 0.0
     if not os.path.exists(trace):
-        return False, "no trace written"
-    status, _ = run_logged([sys.executable, checker, trace], folder, "check.log", timeout)
+        return False, "no trace written", 0.0
+    status, cpu = run_logged([sys.executable, checker, trace], folder, "check.log", timeout)
     if status == 0:
-        return True, ""
+        return True, "", cpu
     lines = [line.strip() for line in open(os.path.join(folder, "check.log")) if line.strip()]
     summary = lines[-1] if len(lines) > 1 else "no output"
     if status is None:
-        return False, "reference check timed out"
-    return False, f"reference check exit {status}: {summary}"
+        return False, "reference check timed out", cpu
+    return False, f"reference check exit {status}: {summary}", cpu
 
 
 def sim_verdict(test, folder, status):
@@ -235,27 +275,119 @@ def sim_verdict(test, folder, status):
     return True, ""
 
 
-def run_one(test, arguments, binary=None):
-    folder = os.path.join(arguments.out, test.name)
+def run_one(engine, test, arguments, binary=None):
+    """Run one test in one engine; return (passed, reason, wall s, CPU s)."""
+    out = arguments.verilator_out if engine == "verilator" else arguments.out
+    folder = os.path.join(out, test.name)
     os.makedirs(folder, exist_ok=True)
     trace = os.path.join(folder, "trace.txt")
     for stale in (trace, os.path.join(folder, COVERAGE_FILE)):
         if os.path.exists(stale):
             os.remove(stale)
-    if arguments.verilator:
+    if engine == "verilator":
         if binary is None:
-            return test, False, "BUILD-ERROR Verilator build failed", 0.0
+            return False, "BUILD-ERROR Verilator build failed", 0.0, 0.0
         command = verilator_command(test, binary, trace, arguments.coverage)
     else:
         command = simulator_command(test, arguments, folder, trace)
-    status, seconds = run_logged(command, folder, "sim.log", arguments.timeout)
+    started = time.monotonic()
+    status, cpu = run_logged(command, folder, "sim.log", arguments.timeout)
+    seconds = time.monotonic() - started
     passed, reason = sim_verdict(test, folder, status)
-    checked, check_reason = check_trace(trace, folder, arguments.timeout)
+    checked, check_reason, check_cpu = check_trace(trace, folder, arguments.timeout)
     if passed and not checked:
         passed, reason = False, check_reason
     elif not passed and not checked and "BUILD-ERROR" not in reason:
         reason += f"; {check_reason}"
-    return test, passed, reason, seconds
+    return passed, reason, seconds, cpu + check_cpu
+
+
+# ----------------------------------------------------------------------------
+# Scheduling
+# ----------------------------------------------------------------------------
+class Job:
+    """A build or a test run, with the CPU seconds of the longest chain it starts."""
+
+    def __init__(self, engine, name, cost, test=None, key=None):
+        self.engine = engine
+        self.name = name
+        self.cost = cost
+        self.test = test
+        self.key = key
+        self.chain = cost
+
+
+def plan_jobs(tests, arguments, costs):
+    """Jobs ready at the start, and the test jobs waiting for each build."""
+    ready, waiting = [], {}
+    for engine in arguments.engines:
+        listed = costs[engine]
+        default = max((cost for name, cost in listed.items() if not name.startswith("build_")),
+                      default=0.0)
+        for test in tests:
+            job = Job(engine, test.name, listed.get(test.name, default), test=test)
+            if engine == "verilator":
+                waiting.setdefault(test.build_key, []).append(job)
+            else:
+                ready.append(job)
+    builds = costs["verilator"]
+    build_default = max((cost for name, cost in builds.items() if name.startswith("build_")),
+                        default=0.0)
+    for key, jobs in waiting.items():
+        name = "build_" + key
+        build = Job("verilator", name, builds.get(name, build_default), key=key)
+        build.chain = build.cost + max(job.cost for job in jobs)
+        ready.append(build)
+    return ready, waiting
+
+
+def run_jobs(tests, arguments, costs, report):
+    """Run every job with at most arguments.jobs CPUs busy, longest chain first.
+
+    A build takes one slot, and also every slot that no other ready job can
+    use, as its number of compile jobs.
+    """
+    ready, waiting = plan_jobs(tests, arguments, costs)
+    binaries = {}
+    lock = threading.Condition()
+    state = {"free": max(1, arguments.jobs), "running": 0}
+    threads = []
+
+    def work(job, slots):
+        try:
+            if job.test is None:
+                result = verilator_build(job.key, waiting[job.key][0].test, arguments, slots)
+            else:
+                result = run_one(job.engine, job.test, arguments,
+                                 binaries.get(job.test.build_key))
+        except Exception as error:  # a crash of the runner fails the job, never hangs the pool
+            result = (None, 0.0) if job.test is None else (False, f"runner error: {error}",
+                                                            0.0, 0.0)
+        with lock:
+            if job.test is None:
+                binaries[job.key] = result[0]
+                ready.extend(waiting[job.key])
+            report(job, result)
+            state["free"] += slots
+            state["running"] -= 1
+            lock.notify_all()
+
+    with lock:
+        while ready or state["running"]:
+            while ready and state["free"] > 0:
+                ready.sort(key=lambda item: -item.chain)
+                job = ready.pop(0)
+                slots = 1
+                if job.test is None:
+                    slots = max(1, state["free"] - len(ready))
+                state["free"] -= slots
+                state["running"] += 1
+                thread = threading.Thread(target=work, args=(job, slots), daemon=True)
+                threads.append(thread)
+                thread.start()
+            lock.wait()
+    for thread in threads:
+        thread.join()
 
 
 # ----------------------------------------------------------------------------
@@ -276,6 +408,8 @@ def main():
     parser.add_argument("--sim-define", default="+define+{name}={value}",
                         help="template of one macro definition")
     parser.add_argument("--verilator", action="store_true", help="build and run with Verilator")
+    parser.add_argument("--verilator-out",
+                        help="folder of the Verilator runs, needed when the simulator runs too")
     parser.add_argument("--verilator-options", default="",
                         help="extra Verilator build options, such as coverage")
     parser.add_argument("--coverage", action="store_true",
@@ -284,76 +418,81 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per step")
     parser.add_argument("--known", default=os.path.join("dv", "cases", "known_failures.txt"),
                         help="tests that fail for a listed reason")
+    parser.add_argument("--costs", default=COSTS, help="CPU seconds of each test, for the order")
     arguments = parser.parse_args()
     if not arguments.verilator and not arguments.sim:
-        parser.error("give --sim TEMPLATE or --verilator")
+        parser.error("give --sim TEMPLATE, --verilator or both")
     if arguments.coverage and not arguments.verilator:
         parser.error("--coverage needs --verilator")
+    if arguments.sim and arguments.verilator and not arguments.verilator_out:
+        parser.error("--sim with --verilator needs --verilator-out")
 
     os.chdir(ROOT)
     tests = read_list(arguments.list)
     known = read_known(arguments.known)
+    costs = read_costs(arguments.costs)
     if arguments.only:
         unknown = sorted(set(arguments.only) - {test.name for test in tests})
         if unknown:
             sys.exit(f"not in {arguments.list}: {', '.join(unknown)}")
         tests = [test for test in tests if test.name in arguments.only]
+    arguments.engines = (["sim"] if arguments.sim else []) + \
+                        (["verilator"] if arguments.verilator else [])
     arguments.out = os.path.abspath(arguments.out)
-    os.makedirs(arguments.out, exist_ok=True)
+    arguments.verilator_out = os.path.abspath(arguments.verilator_out or arguments.out)
+    folders = {"sim": arguments.out, "verilator": arguments.verilator_out}
+    for engine in arguments.engines:
+        os.makedirs(folders[engine], exist_ok=True)
 
-    binaries = {}
-    # Tests start as soon as their own build is done, ahead of the builds
-    # still waiting, so that a run with many parameter builds keeps every job
-    # busy and reports early
-    builds = {}
-    for test in tests:
-        builds.setdefault(test.build_key, []).append(test)
-    build_jobs = max(1, arguments.jobs // max(1, len(builds)))
-    waiting_builds = list(builds) if arguments.verilator else []
-    ready = [] if arguments.verilator else list(tests)
-    running = {}
-    passed = failed = listed = 0
-    with concurrent.futures.ThreadPoolExecutor(max(1, arguments.jobs)) as pool:
-        while ready or waiting_builds or running:
-            while len(running) < max(1, arguments.jobs) and (ready or waiting_builds):
-                if ready:
-                    test = ready.pop(0)
-                    future = pool.submit(run_one, test, arguments, binaries.get(test.build_key))
-                else:
-                    key = waiting_builds.pop(0)
-                    future = pool.submit(verilator_build, key, builds[key][0], arguments,
-                                         build_jobs)
-                    test = key
-                running[future] = test
-            done, _ = concurrent.futures.wait(running,
-                                              return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                item = running.pop(future)
-                if isinstance(item, str):
-                    binaries[item] = future.result()
-                    if binaries[item] is None:
-                        print(f"BUILD-ERROR Verilator build {item}, see "
-                              f"{os.path.join(arguments.out, 'build_' + item, 'build.log')}",
-                              flush=True)
-                    ready.extend(builds[item])
-                    continue
-                test, ok, reason, seconds = future.result()
-                if ok:
-                    passed += 1
-                    note = " (listed as a known failure, now passes)" if test.name in known else ""
-                    print(f"PASS {test.name} ({seconds:.0f} s){note}", flush=True)
-                elif test.name in known:
-                    listed += 1
-                    print(f"KNOWN-FAIL {test.name}: {reason} (listed: {known[test.name]})",
-                          flush=True)
-                else:
-                    failed += 1
-                    print(f"FAIL {test.name}: {reason}", flush=True)
+    both = len(arguments.engines) > 1
+    counts = {engine: {"passed": 0, "failed": 0, "listed": 0} for engine in arguments.engines}
+    spent = {engine: [] for engine in arguments.engines}
 
-    if listed:
-        print(f"{listed} known failures, listed in {arguments.known}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not tests or passed + failed + listed == 0 else 0
+    def report(job, result):
+        tag = f"{job.engine}, " if both else ""
+        if job.test is None:
+            binary, cpu = result
+            spent[job.engine].append((job.name, cpu))
+            if binary is None:
+                folder = os.path.join(folders[job.engine], job.name)
+                print(f"BUILD-ERROR Verilator build {job.key}, see "
+                      f"{os.path.join(folder, 'build.log')}", flush=True)
+            else:
+                print(f"BUILT {job.key} ({cpu:.0f} cpu s)", flush=True)
+            return
+        passed, reason, seconds, cpu = result
+        spent[job.engine].append((job.name, cpu))
+        name = job.test.name
+        count = counts[job.engine]
+        if passed:
+            count["passed"] += 1
+            note = " (listed as a known failure, now passes)" if name in known else ""
+            print(f"PASS {name} ({tag}{seconds:.0f} s, {cpu:.0f} cpu s){note}", flush=True)
+        elif name in known:
+            count["listed"] += 1
+            print(f"KNOWN-FAIL {name}: {reason} ({tag}listed: {known[name]})", flush=True)
+        else:
+            count["failed"] += 1
+            print(f"FAIL {name}: {tag}{reason}", flush=True)
+
+    started = time.monotonic()
+    run_jobs(tests, arguments, costs, report)
+
+    status = 0
+    for engine in arguments.engines:
+        with open(os.path.join(folders[engine], "costs.txt"), "w") as handle:
+            for name, cpu in sorted(spent[engine], key=lambda item: -item[1]):
+                handle.write(f"{name} {cpu:.0f}\n")
+        count = counts[engine]
+        prefix = ("simulator: " if engine == "sim" else "verilator: ") if both else ""
+        if count["listed"]:
+            print(f"{prefix}{count['listed']} known failures, listed in {arguments.known}")
+        print(f"{prefix}{sum(cpu for _, cpu in spent[engine]):.0f} cpu s")
+        print(f"{prefix}{count['passed']} passed, {count['failed']} failed")
+        if count["failed"] or not tests or sum(count.values()) == 0:
+            status = 1
+    print(f"run time {time.monotonic() - started:.0f} s on {arguments.jobs} jobs")
+    return status
 
 
 if __name__ == "__main__":
