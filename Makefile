@@ -194,7 +194,7 @@ pnr-%:
 # Mutants: deliberate one-line faults, each run on a copy of the tree
 # ----------------------------------------------------------------------------
 mutants:
-	$(PYTHON) scripts/mutants.py run --out $(BUILD)/mutants -- \
+	$(PYTHON) scripts/mutants.py run --out $(BUILD)/mutants --jobs $(JOBS) -- \
 	    $(PYTHON) dv/run_tests.py --list $(TESTS) -j 1 \
 	    --sim '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	    --sim-define '$(SIM_DEFINE)'

@@ -17,6 +17,7 @@ prove: proves each row marked equivalent against its original unit with eqy.
 """
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -172,6 +173,36 @@ def apply_row(row, root):
     return True
 
 
+def run_row(row, arguments):
+    """Apply one row to its own copy of the tree, run its test, return the verdict."""
+    root = os.path.join(arguments.out, row["id"])
+    shutil.rmtree(root, ignore_errors=True)
+    os.makedirs(root)
+    for item in ("rtl", "dv", "scripts", "tools", "syn"):
+        shutil.copytree(item, os.path.join(root, item))
+    shutil.copy("Makefile", root)
+    if not apply_row(row, root):
+        return "broken", f"{row['id']} GONE the old text is no longer one line of the file"
+    if row["test"].startswith("unit:"):
+        # a unit testbench runs through its own make target
+        command = ["make", "--no-print-directory", "test-unit",
+                   "UNIT_TESTS=" + row["test"][len("unit:"):],
+                   "BUILD=" + os.path.join(root, "run")]
+    else:
+        command = arguments.runner + ["--only", row["test"], "--out", os.path.join(root, "run")]
+    result = subprocess.run(command, cwd=root, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    open(os.path.join(root, "run.log"), "w").write(log)
+    if "BUILD-ERROR" in log:
+        return "broken", f"{row['id']} BUILD-ERROR {row['file']}:{row['line']}"
+    if "timed out" in log:
+        # a wall-clock time-out is no kill, only the testbench's watchdog is
+        return "broken", f"{row['id']} TIMEOUT {row['file']}:{row['line']}"
+    if result.returncode != 0:
+        return "killed", f"{row['id']} killed by {row['test']}"
+    return "survived", f"{row['id']} SURVIVED {row['file']}:{row['line']} {row['new']}"
+
+
 def run(arguments):
     rows = read_table()
     if arguments.only:
@@ -180,48 +211,25 @@ def run(arguments):
         print("no mutant rows to run")
         return 2
     dispositions = read_dispositions()
-    killed = survived = broken = skipped = 0
+    counts = {"killed": 0, "survived": 0, "broken": 0, "skipped": 0}
+    pending = []
     for row in rows:
         if row["id"] in dispositions:
             kind, reason = dispositions[row["id"]]
             print(f"{row['id']} {kind.upper()} not run: {reason}")
-            skipped += 1
-            continue
-        root = os.path.join(arguments.out, row["id"])
-        shutil.rmtree(root, ignore_errors=True)
-        os.makedirs(root)
-        for item in ("rtl", "dv", "scripts", "tools", "syn"):
-            shutil.copytree(item, os.path.join(root, item))
-        shutil.copy("Makefile", root)
-        if not apply_row(row, root):
-            print(f"{row['id']} GONE the old text is no longer one line of the file")
-            broken += 1
-            continue
-        if row["test"].startswith("unit:"):
-            # a unit testbench runs through its own make target
-            command = ["make", "--no-print-directory", "test-unit",
-                       "UNIT_TESTS=" + row["test"][len("unit:"):],
-                       "BUILD=" + os.path.join(root, "run")]
+            counts["skipped"] += 1
         else:
-            command = arguments.runner + ["--only", row["test"], "--out", os.path.join(root, "run")]
-        result = subprocess.run(command, cwd=root, capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        open(os.path.join(root, "run.log"), "w").write(log)
-        if "BUILD-ERROR" in log:
-            print(f"{row['id']} BUILD-ERROR {row['file']}:{row['line']}")
-            broken += 1
-        elif "timed out" in log:
-            # a wall-clock time-out is no kill, only the testbench's watchdog is
-            print(f"{row['id']} TIMEOUT {row['file']}:{row['line']}")
-            broken += 1
-        elif result.returncode != 0:
-            print(f"{row['id']} killed by {row['test']}")
-            killed += 1
-        else:
-            print(f"{row['id']} SURVIVED {row['file']}:{row['line']} {row['new']}")
-            survived += 1
-    print(f"mutants: {killed} passed, {survived + broken} failed, {skipped} skipped")
-    return 0 if survived + broken == 0 else 1
+            pending.append(row)
+
+    # Each row runs one test on one CPU, so rows run side by side, and the
+    # results are printed in the order of the table
+    with concurrent.futures.ThreadPoolExecutor(max(1, arguments.jobs)) as pool:
+        for verdict, line in pool.map(lambda row: run_row(row, arguments), pending):
+            print(line, flush=True)
+            counts[verdict] += 1
+    failed = counts["survived"] + counts["broken"]
+    print(f"mutants: {counts['killed']} passed, {failed} failed, {counts['skipped']} skipped")
+    return 0 if failed == 0 else 1
 
 
 def prove(arguments):
@@ -276,6 +284,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--out", required=True)
     run_parser.add_argument("--only", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=1, help="rows run side by side")
     run_parser.add_argument("runner", nargs=argparse.REMAINDER)
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("--out", required=True)
