@@ -35,12 +35,13 @@ DEFINE_PREFIX = "TB_"
 
 # Large functions are split before the C++ compile, because the compiler's
 # time grows faster than the size of a function: the unsplit sequential blocks
-# took over 1,000 CPU seconds per build. Every delay of the testbench is
+# took over 1,000 CPU seconds per build. The split code runs as fast at -O1 as
+# at the default -Os and compiles sooner. Every delay of the testbench is
 # nonzero, so the scheduler leaves out the #0 support, which costs run time.
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    "--output-split-cfuncs", "1000", "--no-sched-zero-delay",
+    "--output-split-cfuncs", "1000", "--no-sched-zero-delay", "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 VERILATOR_RANDOM_INIT = ["+verilator+rand+reset+2"]
 VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user", os.path.join(ROOT, "dv", "coverage.vlt")]
