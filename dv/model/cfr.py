@@ -15,6 +15,7 @@ PULSE_TAPS = 2 * PULSE_HALF + 1
 BUSY_SLOTS = 255
 WINDOW_MAX = 8
 ROUND_Q14 = 8192
+ACCUMULATE_BLOCK = 4096
 
 
 class Contexts:
@@ -129,22 +130,31 @@ def busy_state(peaks, start):
 def accumulate(acc_i, acc_q, peaks, pulses, sign=1):
     """Add (or take away) the pulses of served peaks into the removed signal."""
     count = len(acc_i)
+    offsets = np.arange(PULSE_TAPS, dtype=np.int64) - PULSE_HALF
     for version in np.unique(peaks["version"]).tolist():
-        chosen = peaks["version"] == version
-        centre = peaks["slot"][chosen]
-        excess_i = peaks["excess_i"][chosen]
-        excess_q = peaks["excess_q"][chosen]
-        taps_i, taps_q = pulses[version]
-        for tap in range(PULSE_TAPS):
-            where = centre + (tap - PULSE_HALF)
+        chosen = np.flatnonzero(peaks["version"] == version)
+        taps_i, taps_q = (np.asarray(taps, dtype=np.int64) for taps in pulses[version])
+
+        # Every tap of a block of peaks at once, rounded term by term as the
+        # generators do. The sums stay far below 2^53, so the float64 weights
+        # of bincount add them exactly.
+        for first in range(0, len(chosen), ACCUMULATE_BLOCK):
+            block = chosen[first:first + ACCUMULATE_BLOCK]
+            where = peaks["slot"][block][:, None] + offsets
+            excess_i = peaks["excess_i"][block][:, None]
+            excess_q = peaks["excess_q"][block][:, None]
             inside = (where >= 0) & (where < count)
-            tap_i = int(taps_i[tap])
-            tap_q = int(taps_q[tap])
-            # Peaks sit on distinct slots, so the fancy-index add never repeats an index.
-            acc_i[where[inside]] += sign * ((excess_i[inside] * tap_i - excess_q[inside] * tap_q
-                                             + ROUND_Q14) >> 14)
-            acc_q[where[inside]] += sign * ((excess_i[inside] * tap_q + excess_q[inside] * tap_i
-                                             + ROUND_Q14) >> 14)
+            term_i = (excess_i * taps_i - excess_q * taps_q + ROUND_Q14) >> 14
+            term_q = (excess_i * taps_q + excess_q * taps_i + ROUND_Q14) >> 14
+            where = where[inside]
+            if not len(where):
+                continue
+            low = int(where.min())
+            span = int(where.max()) - low + 1
+            acc_i[low:low + span] += sign * np.bincount(where - low, term_i[inside],
+                                                        minlength=span).astype(np.int64)
+            acc_q[low:low + span] += sign * np.bincount(where - low, term_q[inside],
+                                                        minlength=span).astype(np.int64)
 
 
 def compatible_pulses(first, second):
