@@ -117,7 +117,9 @@ def main():
     start = time.monotonic()
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_proof, proof, out_dir) for proof in proofs]
+        # largest budget first, so that no long proof starts last
+        futures = [pool.submit(run_proof, proof, out_dir)
+                   for proof in sorted(proofs, key=lambda proof: -proof[3])]
         for future in concurrent.futures.as_completed(futures):
             name, result, detail, seconds, log_path = future.result()
             results[name] = result
