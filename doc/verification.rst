@@ -1037,21 +1037,26 @@ checks it.
 section 7. A test starts as soon as the Verilator build of its parameters is
 done. Both call ``dv/run_tests.py``, which runs every test in its own folder,
 checks its trace with the model, and ends with one line ``N passed, N
-failed``. The commands of the simulator come from ``tools/``.
+failed``. ``make test-top`` runs the list in both from one pool of ``JOBS``
+jobs and ends with one such line for each, headed ``simulator:`` and
+``verilator:``. Jobs start in falling order of the CPU seconds that
+``dv/cases/costs.txt`` lists for each test and build, a build counting
+together with its longest test, so that the longest chains start first. Every
+run writes the CPU seconds it measured into ``costs.txt`` of its output
+folder. The commands of the simulator come from ``tools/``.
 
 ``make test`` first runs the self-tests of the reference model
 (``make test-model``) and the register header check (``make test-header``),
-then ``test-sim``, ``test-unit`` and ``test-verilator``. The header check
-compares every address, field position, counter index, engine state, reason
-code and reset field named in the Verilog register include with the macro of
-the same name in ``sw/vl_regs.h``, and the reset word of each RW register
-with a nonzero reset with the one the register unit loads. It also checks
-that every C shift names the lowest bit of its mask, and it fails on a value
-it cannot read. It does not compare the C field masks with the writable bits
-of the register unit, the access types, or the reset words given for
-``CFR_EFF``, ``STATUS``, ``IRQ_EN`` and ``STATE``.
-Nothing checks the register tables of the interface specification against
-either file.
+then ``test-unit`` and ``test-top``. The header check compares every address,
+field position, counter index, engine state, reason code and reset field named in
+the Verilog register include with the macro of the same name in
+``sw/vl_regs.h``, and the reset word of each RW register with a nonzero reset
+with the one the register unit loads. It also checks that every C shift names
+the lowest bit of its mask, and it fails on a value it cannot read. It does
+not compare the C field masks with the writable bits of the register unit, the
+access types, or the reset words given for ``CFR_EFF``, ``STATUS``, ``IRQ_EN``
+and ``STATE``. Nothing checks the register tables of the interface
+specification against either file.
 
 CI runs ``make lint``, ``elab``, ``test``, ``coverage``, ``formal``,
 ``mutants`` and ``mutants-prove`` in that order, each to its end, and adds up
@@ -1130,15 +1135,17 @@ samples or any internal state.
 
 Verilator measures line and branch coverage of the RTL and counts the cover
 properties of the bound checkers in the same run that tests the list, so
-``make test-verilator`` always builds with ``--coverage-line`` and
-``--coverage-user``. The configuration file ``dv/coverage.vlt`` turns line
-and branch counting off for every file under ``dv/``, so that only the RTL is
-instrumented. The cover properties of the checkers are still counted. Every
-test writes ``coverage.dat`` into its own folder beside its trace.
+``make test-verilator`` and ``make test-top`` always build with
+``--coverage-line`` and ``--coverage-user``. The configuration file
+``dv/coverage.vlt`` turns line and branch counting off for every file under
+``dv/``, so that only the RTL is instrumented. The cover properties of the
+checkers are still counted. Every test writes ``coverage.dat`` into its own
+folder beside its trace.
 
 ``make coverage`` runs ``dv/coverage_report.py`` on the folders of the last
-``make test-verilator`` with the same ``BUILD``. It merges the coverage files
-with ``verilator_coverage`` into ``build/coverage/coverage.dat`` and
+Verilator run of ``make test-verilator`` or ``make test-top`` with the same
+``BUILD``. It merges the coverage files with ``verilator_coverage`` into
+``build/coverage/coverage.dat`` and
 ``build/coverage/coverage.info`` (lcov), prints the line and branch figures
 of every RTL file and in total, lists the missed cover points and ends with
 ``N passed, N failed`` and ``coverage PASS`` or ``coverage FAIL``. CI runs it
@@ -1462,12 +1469,12 @@ of the synthesized netlist and the start-from-X check are separate targets
 ===========
 
 The mutants are deliberate test bugs. Each row of ``dv/mutants.tsv`` is a
-one-line fault in the RTL, kept as the old and the new text of that line,
-with the test that must catch it. ``make mutants`` applies each row to its own
-copy of the tree under ``build/mutants`` and runs the row's test there. No
-mutant is ever applied to the product RTL, and no switch in the design
-selects one. A row whose test is ``unit:TOP`` runs the unit testbench ``TOP``
-through ``make test-unit``.
+one-line fault in the RTL, kept as the old and the new text of that line, with
+the test that must catch it. ``make mutants`` applies each row to its own copy
+of the tree under ``build/mutants`` and runs the row's test there, ``JOBS``
+rows at a time. No mutant is ever applied to the product RTL, and no switch in
+the design selects one. A row whose test is ``unit:TOP`` runs the unit
+testbench ``TOP`` through ``make test-unit``.
 
 The rows were drawn by ``scripts/mutants.py draw`` with ``shuf`` over the
 lines of every unit, half in control logic and half in datapath logic, with
