@@ -58,9 +58,14 @@
   int        fsc_prev_decision = -1;
   int        fsc_last_apply = -1;
   int        fsc_raises;
+  int        fsc_update_step;
   int        fsc_frame_records;
   bit        fsc_record_frames;
   bit        fsc_watching;
+
+  // WEIGHT_STEP a test expects at one decision, where it differs
+  int        fsc_step_decision = -1;
+  int        fsc_step_planned;
 
   // SHARE of each used frame, in order
   int        fsc_share_frame[$];
@@ -111,6 +116,7 @@
                      int thr_max, int floor_level = FSC_FLOOR);
     fsc_frame_length = 1 << log2_frame;
     fsc_weight_step = weight_step;
+    fsc_update_step = weight_step;
     fsc_thresh = thresh;
     fsc_thr_step = thr_step;
     fsc_thr_max = thr_max;
@@ -364,6 +370,7 @@
                          decision, fsc_last_decision));
     fsc_prev_decision = fsc_last_decision;
     fsc_last_decision = decision;
+    fsc_update_step = (decision == fsc_step_decision) ? fsc_step_planned : fsc_weight_step;
     if (fsc_record_frames) fsc_record_share(frame);
     cover_hit("weight update decided");
   endtask
@@ -372,7 +379,9 @@
     int  sum = 0;
     int  live = 0;
     real ratio;
-    real widest = real'(256 + fsc_weight_step) / real'(256 - fsc_weight_step);
+    real farthest = 1.0;
+    real widest = real'(256 + fsc_update_step) / real'(256 - fsc_update_step);
+    real narrow = real'(256 + fsc_weight_step) / real'(256 - fsc_weight_step);
     fsc_applies++;
     if (fsc_last_decision < 0 || frame < fsc_last_decision - FSC_DECIDE + 2 * FSC_DECIDE)
       tb_error($sformatf("update applied at frame start %0d, decision at edge %0d", frame,
@@ -392,11 +401,18 @@
                            fsc_weight[c], weight[c]));
       if (fsc_weight[c] >= 256 && weight[c] != 0) begin
         ratio = real'(weight[c]) / real'(fsc_weight[c]);
+        if (ratio > farthest) farthest = ratio;
+        if (1.0 / ratio > farthest) farthest = 1.0 / ratio;
         if (ratio > widest * 1.01 || ratio < 0.99 / widest)
           tb_error($sformatf("frame start %0d: carrier %0d weight %0d -> %0d in one step", frame,
                              c, fsc_weight[c], weight[c]));
       end
     end
+
+    // a wider step than configured must show in the weights
+    if (fsc_update_step > fsc_weight_step && farthest <= narrow * 1.01)
+      tb_error($sformatf("frame start %0d: weights moved by %0.3f at most, WEIGHT_STEP %0d taken",
+                         frame, farthest, fsc_update_step));
     if (live != 0 && (sum > FSC_WEIGHT_ONE || sum <= FSC_WEIGHT_ONE - live))
       tb_error($sformatf("frame start %0d: weights sum to %0d", frame, sum));
     if (int'(eff[15:0]) > int'(fsc_eff[15:0])) begin
@@ -772,23 +788,34 @@
   // SIGNAL_FLOOR of 0xFFFF lies about 8 dB above the measured signal of each
   // carrier, and the floor of 256 about 15 dB below it.
   localparam int        EDGE_LOG2      = 11;
-  localparam int        EDGE_FRAMES    = 32;
+  localparam int        EDGE_FRAMES    = 47;
   localparam real       EDGE_RMS       = 0.15;
   localparam int        EDGE_THRESH    = 10000;    // about 6.2 dB above the rms level
   localparam int        EDGE_THR_STEP  = 64;
   localparam int        EDGE_THR_MAX   = 16000;
+  localparam int        EDGE_THR_LEAP  = 'h2000;   // one step passes THR_MAX
   localparam int        EDGE_BUDGET    = 'hFFFF;
   localparam int        EDGE_LEAD      = 300;      // polls stop this far before a timed write
   localparam int        EDGE_RESTORE   = 100;      // settings restored after the decision
   localparam int        EDGE_READ      = 200;      // results read after the decision
+  localparam int        EDGE_GUARD_SET = 8;        // RAISE of zero this far ahead of F'
   localparam bit [31:0] EDGE_CFG       = {16'(FSC_FLOOR), 7'h0, 1'b1, 8'(FSC_STEP)};
   localparam bit [31:0] EDGE_CFG_FLOOR = {16'hFFFF, 7'h0, 1'b1, 8'(FSC_STEP)};
   localparam bit [31:0] EDGE_CFG_OFF   = {16'(FSC_FLOOR), 7'h0, 1'b0, 8'(FSC_STEP)};
   localparam bit [31:0] EDGE_CFG_STEP  = {16'(FSC_FLOOR), 7'h0, 1'b1, 8'(8 * FSC_STEP)};
   localparam bit [31:0] EDGE_THR       = {16'(EDGE_THR_MAX), 16'(EDGE_THR_STEP)};
   localparam bit [31:0] EDGE_THR_WIDE  = {16'(EDGE_THR_MAX), 16'(2 * EDGE_THR_STEP)};
+  localparam bit [31:0] EDGE_THR_SHUT  = {16'(EDGE_THRESH), 16'(EDGE_THR_STEP)};
+  localparam bit [31:0] EDGE_THR_FAR   = {16'(EDGE_THR_MAX), 16'(EDGE_THR_LEAP)};
   localparam bit [31:0] EDGE_GUARD     = 32'h8FF6_CB59;
   localparam bit [31:0] EDGE_GUARD_LOW = 32'h8FF6_0000;
+
+  // outcome of the decision on frame F
+  typedef enum int {
+    EDGE_DECIDED,
+    EDGE_SILENT,
+    EDGE_UNUSED
+  } edge_outcome_e;
 
   // writes waiting for their edge, in edge order
   bit [11:0] fsc_plan_addr[$];
@@ -819,15 +846,22 @@
     else if (name != "") cover_hit(name);
   endtask
 
-  // The planned writes, then the outcome of frame F at its decision edge.
-  // With every carrier live an update is decided there and SILENT stays
-  // clear. With every carrier silent nothing is decided, SILENT is set and
-  // every SHARE reads zero. The check judges the values themselves.
-  task fsc_edge_step(int frame, bit live, bit raised, string what);
+  // The planned writes, then the outcome of frame F at its decision edge. A
+  // decided update leaves UPDATE_PEND set and SILENT clear. With every
+  // carrier silent nothing is decided, SILENT is set and every SHARE reads
+  // zero. An unused frame decides nothing and sets no SILENT. The update
+  // must take the given WEIGHT_STEP. The check judges the values themselves.
+  task fsc_edge_step(int frame, edge_outcome_e outcome, bit raised, string what,
+                     int weight_step = FSC_STEP);
     int        decision = frame + fsc_frame_length + FSC_DECIDE;
+    bit        decided = outcome == EDGE_DECIDED;
+    bit        silent = outcome == EDGE_SILENT;
+    bit [31:0] state;
     bit [31:0] status;
     bit [31:0] share;
 
+    fsc_step_decision = decision;
+    fsc_step_planned = weight_step;
     foreach (fsc_plan_edge[index]) begin
       fsc_watch(fsc_plan_edge[index] - EDGE_LEAD);
       fsc_write_at(fsc_plan_addr[index], fsc_plan_data[index], fsc_plan_edge[index],
@@ -839,14 +873,19 @@
     fsc_plan_name.delete();
     fsc_watch(decision + EDGE_READ);
 
-    if (live && fsc_last_decision != decision)
+    // decision and status
+    if (decided && fsc_last_decision != decision)
       tb_error($sformatf("%s: no update decided from frame %0d at edge %0d", what, frame,
                          decision));
-    if (!live && fsc_last_decision == decision)
-      tb_error($sformatf("%s: update decided from frame %0d with every carrier silent", what,
-                         frame));
+    if (!decided && fsc_last_decision == decision)
+      tb_error($sformatf("%s: update decided from frame %0d, which %s", what, frame,
+                         silent ? "has every carrier silent" : "is not used"));
+    reg_read(REG_STATE, state);
+    if (state[STATE_UPDATE_PEND] != decided)
+      tb_error($sformatf("%s: STATE.UPDATE_PEND %0d after the decision on frame %0d", what,
+                         state[STATE_UPDATE_PEND], frame));
     reg_read(REG_STATUS, status);
-    if (status[ST_SILENT] == live)
+    if (status[ST_SILENT] != silent)
       tb_error($sformatf("%s: STATUS.SILENT %0d after the decision on frame %0d", what,
                          status[ST_SILENT], frame));
     if (status[ST_THR_RAISED] != raised)
@@ -854,12 +893,12 @@
                          what, status[ST_THR_RAISED], frame, raised));
     for (int c = 0; c < fsc_carriers(); c++) begin
       reg_read(carrier_addr(c, CAR_SHARE), share);
-      if (!live && share != 0)
+      if (silent && share != 0)
         tb_error($sformatf("%s: SHARE of silent carrier %0d %08x", what, c, share));
     end
     reg_write(REG_STATUS, (32'h1 << ST_SILENT) | (32'h1 << ST_THR_RAISED));
-    tb_note($sformatf("%s: frame %0d judged at edge %0d, STATUS %08x", what, frame, decision,
-                      status));
+    tb_note($sformatf("%s: frame %0d judged at edge %0d, STATE %08x, STATUS %08x", what, frame,
+                      decision, state, status));
   endtask
 
   task test_fsc_sample_edge();
@@ -880,20 +919,20 @@
     for (int c = 0; c < 3; c++) fsc_write_carrier(c, 1'b1);
     fsc_wait_offset(100);
     fsc_commit(frame);
-    fsc_edge_step(frame, 1'b1, 1'b0, "first frame");
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "first frame");
 
     // floor above every carrier from F' and from F'+1 on
     frame += 3 * fsc_frame_length;
     ends = frame + fsc_frame_length;
     fsc_plan(REG_FSC_CFG, EDGE_CFG_FLOOR, ends, "SIGNAL_FLOOR written at F'");
     fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + FSC_DECIDE + EDGE_RESTORE);
-    fsc_edge_step(frame, 1'b1, 1'b0, "floor at F'");
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "floor at F'");
 
     frame += 3 * fsc_frame_length;
     ends = frame + fsc_frame_length;
     fsc_plan(REG_FSC_CFG, EDGE_CFG_FLOOR, ends + 1, "SIGNAL_FLOOR written at F'+1");
     fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + FSC_DECIDE + EDGE_RESTORE);
-    fsc_edge_step(frame, 1'b1, 1'b0, "floor at F'+1");
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "floor at F'+1");
 
     // floor at F'-1, restored inside the evaluation: every carrier silent,
     // so no update waits and the next frame is used as well
@@ -901,10 +940,10 @@
     ends = frame + fsc_frame_length;
     fsc_plan(REG_FSC_CFG, EDGE_CFG_FLOOR, ends - 1, "SIGNAL_FLOOR written at F'-1");
     fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + 2);
-    fsc_edge_step(frame, 1'b0, 1'b0, "floor at F'-1");
+    fsc_edge_step(frame, EDGE_SILENT, 1'b0, "floor at F'-1");
 
     frame += fsc_frame_length;
-    fsc_edge_step(frame, 1'b1, 1'b0, "frame after the silent one");
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "frame after the silent one");
 
     // RAISE of zero at F'-1, with THR_STEP changed and the guard restored
     // inside the evaluation
@@ -914,33 +953,79 @@
     fsc_plan(REG_FSC_THR, EDGE_THR_WIDE, ends + 2, "FSC_THR written inside the evaluation");
     fsc_plan(REG_FSC_GUARD, EDGE_GUARD, ends + 5);
     fsc_plan(REG_FSC_THR, EDGE_THR, ends + FSC_DECIDE + EDGE_RESTORE);
-    fsc_edge_step(frame, 1'b1, 1'b1, "guard at F'-1");
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b1, "guard at F'-1");
 
     // RAISE of zero from F' and from F'+1 on
     frame += 3 * fsc_frame_length;
     ends = frame + fsc_frame_length;
     fsc_plan(REG_FSC_GUARD, EDGE_GUARD_LOW, ends, "FSC_GUARD written at F'");
     fsc_plan(REG_FSC_GUARD, EDGE_GUARD, ends + FSC_DECIDE + EDGE_RESTORE);
-    fsc_edge_step(frame, 1'b1, 1'b0, "guard at F'");
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "guard at F'");
 
     frame += 3 * fsc_frame_length;
     ends = frame + fsc_frame_length;
     fsc_plan(REG_FSC_GUARD, EDGE_GUARD_LOW, ends + 1, "FSC_GUARD written at F'+1");
     fsc_plan(REG_FSC_GUARD, EDGE_GUARD, ends + FSC_DECIDE + EDGE_RESTORE);
-    fsc_edge_step(frame, 1'b1, 1'b0, "guard at F'+1");
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "guard at F'+1");
 
     // FSC_EN cleared, then a wider WEIGHT_STEP, each inside the evaluation
     frame += 3 * fsc_frame_length;
     ends = frame + fsc_frame_length;
     fsc_plan(REG_FSC_CFG, EDGE_CFG_OFF, ends + 1, "FSC_EN cleared inside the evaluation");
     fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + FSC_DECIDE + EDGE_RESTORE);
-    fsc_edge_step(frame, 1'b1, 1'b0, "FSC_EN at F'+1");
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "FSC_EN at F'+1");
 
     frame += 3 * fsc_frame_length;
     ends = frame + fsc_frame_length;
     fsc_plan(REG_FSC_CFG, EDGE_CFG_STEP, ends + 1, "WEIGHT_STEP written inside the evaluation");
     fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + FSC_DECIDE + EDGE_RESTORE);
-    fsc_edge_step(frame, 1'b1, 1'b0, "WEIGHT_STEP at F'+1");
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "WEIGHT_STEP at F'+1");
+
+    // FSC_EN cleared at F'-1 and kept clear past the decision, so the next
+    // frame is not used either
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_CFG, EDGE_CFG_OFF, ends - 1, "FSC_EN cleared at F'-1");
+    fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + FSC_DECIDE + EDGE_RESTORE);
+    fsc_edge_step(frame, EDGE_UNUSED, 1'b0, "FSC_EN at F'-1");
+
+    frame += 2 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_CFG, EDGE_CFG_OFF, ends, "FSC_EN cleared at F'");
+    fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + FSC_DECIDE + EDGE_RESTORE);
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "FSC_EN at F'");
+
+    // WEIGHT_STEP of 64 at F'-1, restored inside the evaluation, then at F'
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_CFG, EDGE_CFG_STEP, ends - 1, "WEIGHT_STEP written at F'-1");
+    fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + 2);
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "WEIGHT_STEP at F'-1", 8 * FSC_STEP);
+
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_CFG, EDGE_CFG_STEP, ends, "WEIGHT_STEP written at F'");
+    fsc_plan(REG_FSC_CFG, EDGE_CFG, ends + FSC_DECIDE + EDGE_RESTORE);
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "WEIGHT_STEP at F'");
+
+    // With a RAISE of zero already in force, THR_MAX at THRESH written at
+    // F'-1 must stop the raise, and a THR_STEP that passes THR_MAX written
+    // at F' must not
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_GUARD, EDGE_GUARD_LOW, ends - EDGE_GUARD_SET);
+    fsc_plan(REG_FSC_THR, EDGE_THR_SHUT, ends - 1, "FSC_THR written at F'-1");
+    fsc_plan(REG_FSC_GUARD, EDGE_GUARD, ends + 2);
+    fsc_plan(REG_FSC_THR, EDGE_THR, ends + 5);
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b0, "THR_MAX at F'-1");
+
+    frame += 3 * fsc_frame_length;
+    ends = frame + fsc_frame_length;
+    fsc_plan(REG_FSC_GUARD, EDGE_GUARD_LOW, ends - EDGE_GUARD_SET);
+    fsc_plan(REG_FSC_THR, EDGE_THR_FAR, ends, "FSC_THR written at F'");
+    fsc_plan(REG_FSC_GUARD, EDGE_GUARD, ends + FSC_DECIDE + EDGE_RESTORE);
+    fsc_plan(REG_FSC_THR, EDGE_THR, ends + FSC_DECIDE + EDGE_RESTORE + 3);
+    fsc_edge_step(frame, EDGE_DECIDED, 1'b1, "THR_STEP at F'");
 
     // the last update applied and polled
     frame += 3 * fsc_frame_length;
@@ -950,7 +1035,7 @@
     fsc_watch(frame + 4 * FSC_POLL);
     figure("fsc_sample_edge", $sformatf("%0d updates decided, %0d applied, %0d raises",
                                         fsc_decisions, fsc_applies, fsc_raises));
-    if (fsc_raises != 1) tb_error($sformatf("%0d threshold raises, expected 1", fsc_raises));
+    if (fsc_raises != 2) tb_error($sformatf("%0d threshold raises, expected 2", fsc_raises));
     run_until(slots);
   endtask
 
