@@ -705,8 +705,10 @@ check the update timing of section 5.6:
   applied the previous one, and with frames of 4,096 slots or more updates
   apply at least two frames apart,
 * a raise moves the threshold by exactly ``THR_STEP``, every update moves
-  each weight of 256 or more by at most one step factor, and the weights add
-  up to between ``16384 - n + 1`` and 16384.
+  each weight of 256 or more by at most one step factor of the
+  ``WEIGHT_STEP`` that its decision took, an update whose step is wider than
+  the configured one moves some weight by more than the configured factor,
+  and the weights add up to between ``16384 - n + 1`` and 16384.
 
 After each decision the test places an ``M`` record (``frameN``) on the
 counted slots of the used frame and reads every ``SHARE``. The check compares
@@ -775,19 +777,28 @@ Test                 Stimulus and checks
 ``fsc_update_once``  Four carriers, frames of 8,192 and ``WEIGHT_STEP`` 16. At least four
                      updates, each judged by a frame measured entirely under the one before.
                      The update period is not assumed, only its bounds.
-``fsc_sample_edge``  Three carriers with budgets at full scale, frames of 2,048. Each step
-                     writes a fair-share setting at a chosen edge around the frame start
-                     ``F'`` that ends a used frame ``F``, with a value that changes the
-                     decision on ``F`` if it is taken: a ``SIGNAL_FLOOR`` of 0xFFFF, which
-                     silences every carrier, or a ``RAISE`` of zero, which raises the
-                     threshold. Written at ``F'-1`` and restored two or five edges after
-                     ``F'``, each must change the decision. Written at ``F'`` or ``F'+1`` and
-                     kept until after the decision, each must leave it unchanged, and so
-                     must ``THR_STEP`` doubled at ``F'+2``, ``FSC_EN`` cleared at ``F'+1``
-                     and ``WEIGHT_STEP`` raised to 64 at ``F'+1``. Every write must
-                     complete at its edge. Each step checks ``UPDATE_PEND``, ``SILENT``,
-                     ``THR_RAISED`` and, for silent carriers, a zero ``SHARE``. The check
-                     judges every ``SHARE``, weight and threshold in force.
+``fsc_sample_edge``  Three carriers with budgets at full scale, frames of 2,048, 47 frames in
+                     all. Each step writes a fair-share setting at a chosen edge around the
+                     frame start ``F'`` that ends a used frame ``F``, with a value that
+                     changes the decision on ``F`` if it is taken: a ``SIGNAL_FLOOR`` of
+                     0xFFFF, which silences every carrier, a ``RAISE`` of zero, which raises
+                     the threshold, ``FSC_EN`` clear, which leaves the frame unused,
+                     ``WEIGHT_STEP`` 64 instead of 8, or, with a ``RAISE`` of zero written
+                     eight edges before ``F'``, a ``THR_MAX`` equal to ``THRESH`` or a
+                     ``THR_STEP`` of 0x2000, either of which stops the raise. Every setting
+                     is written at ``F'-1`` and must change the decision, and at ``F'``,
+                     where it must not. ``SIGNAL_FLOOR`` and ``FSC_GUARD`` are also
+                     written at ``F'+1``, ``FSC_EN`` and ``WEIGHT_STEP`` at ``F'+1`` and
+                     ``THR_STEP`` doubled at ``F'+2``, each of which must leave the
+                     decision unchanged. A setting written at ``F'`` or later is kept until
+                     after the decision. One written at ``F'-1`` is restored two or five
+                     edges after ``F'``, except ``FSC_EN``, which stays clear past the
+                     next frame start so that the next frame is unused too. Every write
+                     must complete at its edge. Each step checks ``UPDATE_PEND``,
+                     ``SILENT``, ``THR_RAISED`` and, for silent carriers, a zero
+                     ``SHARE``, and the polls check the size of each raise and the
+                     weight step of each update. Exactly two raises are expected. The
+                     check judges every ``SHARE``, weight and threshold in force.
 ``fsc_build``        Short run with as many carriers as the build has, on a build of every
                      count from 1 to 8 carriers (``fsc_car1`` to ``fsc_car8``).
 ``fsc_papr``         The CFR targets on the standard layout: eight carriers of classes 1 and 2,
@@ -965,7 +976,7 @@ clear meets a set: UNDERFLOW, LIM_CLIP      ``irq_sources``
 SIGNAL_FLOOR and FSC_GUARD written at       ``fsc_sample_edge``
 F'-1, at F' and at F'+1
 FSC_THR, FSC_EN and WEIGHT_STEP written     ``fsc_sample_edge``
-inside the evaluation
+at F'-1, at F' and inside the evaluation
 reset in a commit synthesis                 ``reset_synth``
 reset in an update synthesis, an update     ``reset_synth``
 wait
