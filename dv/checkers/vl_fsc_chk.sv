@@ -57,12 +57,15 @@ module vl_fsc_chk #(
     input wire [                1:0] cpg2_bank_busy,
     input wire [NUM_CARRIERS*16-1:0] fsc_weight,
     input wire [NUM_CARRIERS*16-1:0] fsc_new_weight,
-    input wire                       fsc_new_valid
+    input wire                       fsc_new_valid,
+    input wire [NUM_CARRIERS*32-1:0] fsc_syn_freq,
+    input wire [ NUM_CARRIERS*2-1:0] fsc_syn_class
 );
 
   `include "vl_defs.vh"
 
   localparam integer CHK_SYNTH_LIMIT = 3072;
+  localparam [2:0] CHK_FSC_WRITE = 3'd3;
 
   // ---------------------------------------------------------------------------
   // Request tracking
@@ -147,6 +150,13 @@ module vl_fsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_synth_req |-> !fsc_commit_wait && !(fsc_job_commit && fsc_state != 3'd0) && !chk_armed)
   else $error("commit synthesis requested while one is running");
+
+  // The synthesizer takes the carrier set at its start; the set it was given
+  // must not change while it writes the taps.
+  a_syn_set_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsc_state == CHK_FSC_WRITE) && !fsc_syn_start |-> $stable(fsc_syn_freq) && $stable(fsc_syn_class))
+  else $error("carrier set changed during a pulse synthesis");
 
   a_busy_on_req :
   assert property (@(posedge clk) disable iff (!rst_n) seq_synth_req |=> fsc_synth_busy)

@@ -7,7 +7,7 @@ module vl_fsc_synth #(
     input wire clk,
     input wire rst_n,
 
-    // carrier set, held while running
+    // carrier set, taken at fsc_syn_start
     input wire [NUM_CARRIERS*32-1:0] fsc_freq,
     input wire [ NUM_CARRIERS*2-1:0] fsc_class,
     input wire [NUM_CARRIERS*16-1:0] fsc_weight,
@@ -56,6 +56,13 @@ module vl_fsc_synth #(
   reg  [VL_PULSE_AW-1:0] fsc_tap;
   reg  [  FSC_CAR_W-1:0] fsc_car;
 
+  // The frequencies and classes are taken at the start, so the phase
+  // accumulators and the table select start from flops and not from the
+  // register unit through the commit/update select of vl_fsc. Both sets are
+  // constant through a job (interface section 5.3), so this changes no tap.
+  reg  [NUM_CARRIERS*VL_FREQ_W-1:0]  fsc_freq_q;
+  reg  [NUM_CARRIERS*VL_CLASS_W-1:0] fsc_class_q;
+
   wire                   fsc_centre;
   wire                   fsc_last_car;
   wire                   fsc_phase_step;
@@ -70,6 +77,16 @@ module vl_fsc_synth #(
   assign fsc_last_car   = fsc_centre || (fsc_car == FSC_LAST_CAR);
   assign fsc_phase_step = fsc_run && !fsc_centre;
   assign fsc_theta      = fsc_phase_car[fsc_car] + fsc_freq_car[fsc_car];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_freq_q  <= {(NUM_CARRIERS * VL_FREQ_W) {1'b0}};
+      fsc_class_q <= {(NUM_CARRIERS * VL_CLASS_W) {1'b0}};
+    end else if (fsc_syn_start) begin
+      fsc_freq_q  <= fsc_freq;
+      fsc_class_q <= fsc_class;
+    end
+  end
 
   genvar car;
   generate
@@ -87,8 +104,8 @@ module vl_fsc_synth #(
           end
         end
 
-        assign fsc_freq_car[car]   = fsc_freq[VL_FREQ_W*car+:VL_FREQ_W];
-        assign fsc_class_car[car]  = fsc_class[VL_CLASS_W*car+:VL_CLASS_W];
+        assign fsc_freq_car[car]   = fsc_freq_q[VL_FREQ_W*car+:VL_FREQ_W];
+        assign fsc_class_car[car]  = fsc_class_q[VL_CLASS_W*car+:VL_CLASS_W];
         assign fsc_weight_car[car] = fsc_weight[VL_WEIGHT_W*car+:VL_WEIGHT_W];
         assign fsc_phase_car[car]  = fsc_phase;
       end else begin : g_unused
