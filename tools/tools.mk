@@ -1,14 +1,16 @@
 # ============================================================================
-# tools.mk : commands of the team's synthesis and simulation tools
+# tools.mk : simulation, synthesis, layout and equivalence commands
 # ============================================================================
-# Every command line that names the team's tools lives here. The Makefile
-# and the scripts in dv/ and scripts/ only see these variables.
+# The Makefile reaches the team's tools only through these variables, and
+# passes the simulator templates on to the scripts in dv/ and scripts/.
 
 # ----------------------------------------------------------------------------
 # Simulator
 # ----------------------------------------------------------------------------
-# Templates filled in by dv/run_tests.py: {flist} {top} {seed} {defines}
-# {plusargs}. Parameters reach the testbench as +define+ macros.
+# Templates filled in by dv/run_tests.py and the Makefile: {flist} {top}
+# {seed} {defines} {plusargs}. Parameters reach the testbench as +define+
+# macros. The Makefile replaces vl_top in SIM_RANDOM_INIT by the unit under
+# test of each unit testbench.
 SIM_TEMPLATE     = poppy sim -f {flist} --top {top} --seed {seed} {defines} {plusargs}
 SIM_RANDOM_INIT  = --two-state=random:{seed} --two-state-module vl_top
 SIM_DEFINE       = +define+{name}={value}
@@ -30,9 +32,10 @@ SYNTH_CMD        = gatesyn tools/synth.tcl
 # ----------------------------------------------------------------------------
 # Gate-level simulation
 # ----------------------------------------------------------------------------
-# The netlist GLS_NETLIST runs in four states from X with the platform's RVT
-# cell models. Specify blocks are left out, so no cell delay and no timing
-# check is simulated. empty.v gives the physical-only cells.
+# The netlist GLS_NETLIST runs in four states, every flop starting at X, with
+# the platform's RVT cell models. Specify blocks are left out, so no cell
+# delay and no timing check is simulated. empty.v gives the physical-only
+# cells.
 GLS_CELL_DIR     = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS  = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
 GLS_SIM_OPTIONS  = -nospecify --timescale 1ns/1ps \
