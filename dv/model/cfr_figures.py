@@ -273,6 +273,9 @@ class Figures:
         if self.last - self.first < MIN_SPECTRUM:
             raise Unavailable("window %s is shorter than %d samples, too short for a spectrum"
                               % (self.window.window.name, MIN_SPECTRUM))
+        if not np.any(data.u[piece] != data.x[piece]):
+            raise Unavailable("window %s: CFR removed nothing, so the removed signal has no spectrum"
+                              % self.window.window.name)
         layout = self.layout()
         self.notes["cfr_oob"] = "removed signal outside %d carriers" % len(layout)
         return measure.out_of_band_dbc(data.x[piece], data.u[piece], measure.SAMPLE_RATE, layout)

@@ -167,6 +167,8 @@ def report_fairshare(index, result):
         decision = update.decision
         if update.discard_edge is not None:
             fate = "discarded by the commit at edge %d" % update.discard_edge
+            if update.raise_discarded:
+                fate += " before THR_RAISED"
         else:
             fate = "applied at frame start %d" % update.frame_apply
         step = "threshold raised" if decision.raised else "weights stepped"

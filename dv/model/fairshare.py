@@ -261,7 +261,8 @@ def decide(carriers, weights, sums, settings):
     decision.update = True
     offset = settings["offset"]
     step = settings["thr_step"]
-    if any(decision.over_budget) and settings["thresh"] + offset + step <= settings["thr_max"]:
+    in_force = min(0xFFFF, settings["thresh"] + offset)
+    if any(decision.over_budget) and in_force + step <= settings["thr_max"]:
         decision.raised = True
         decision.offset = offset + step
     elif offset > 0 and all(decision.margin[carrier] for carrier in range(len(carriers))

@@ -28,6 +28,9 @@ FRACTION_ORDER1 = 14
 FRACTION_ORDERK = 12
 COEF_MIN = -32768
 COEF_MAX = 32767
+GINV_ONE = 1 << 14
+GINV_MIN = -32768
+GINV_MAX = 32767
 
 
 class StepError(Exception):
@@ -67,6 +70,26 @@ def powers(u_i, u_q, e_i, e_q):
     energy = int(np.sum(e_i[body] ** 2 + e_q[body] ** 2))
     power = int(np.sum(np.asarray(u_i[body]) ** 2 + np.asarray(u_q[body]) ** 2))
     return energy, power
+
+
+# -----------------------------------------------------------------------------
+# Gain inverse of an accepted capture
+# -----------------------------------------------------------------------------
+def gain_inverse(u_i, u_q, y_i, y_q):
+    """gi = 1/G = P/Ag over the processing range in Q2.14, or None when Ag is zero."""
+    body = slice(HISTORY, None)
+    u_i, u_q, y_i, y_q = (np.asarray(part, dtype=np.int64)[body] for part in (u_i, u_q, y_i, y_q))
+    power = int(np.sum(u_i * u_i + u_q * u_q))
+    ag_re = int(np.sum(u_i * y_i + u_q * y_q))
+    ag_im = int(np.sum(u_i * y_q - u_q * y_i))
+    magnitude = ag_re * ag_re + ag_im * ag_im
+    if magnitude == 0:
+        return None
+    parts = []
+    for numerator in (GINV_ONE * power * ag_re, -GINV_ONE * power * ag_im):
+        whole = (2 * numerator + magnitude) // (2 * magnitude)
+        parts.append(min(max(whole, GINV_MIN), GINV_MAX))
+    return tuple(parts)
 
 
 # -----------------------------------------------------------------------------

@@ -7,10 +7,10 @@ import numpy as np
 from adaptation import judge
 from newton_ref import (
     HISTORY, TARGET_DB, StepCheck, StepError, binary32_bits, candidate, from_binary32,
-    to_signed,
+    gain_inverse, to_signed,
 )
 from readback import (
-    ADDR_ADP_CFG, ADDR_ADP_EREF, ADDR_ADP_GINV, ADDR_ADP_LAMBDA, ADDR_ADP_PREF,
+    ADDR_ADP_CFG, ADDR_ADP_DELAY, ADDR_ADP_EREF, ADDR_ADP_GINV, ADDR_ADP_LAMBDA, ADDR_ADP_PREF,
     ADDR_ADP_PTRIAL, ADDR_ADP_ETRIAL, ADDR_ADP_STAT, ADDR_STATE, MEMORY_ALIGNED, MEMORY_U,
     Readback,
 )
@@ -26,6 +26,22 @@ MARGIN_SHIFT = 16
 SHOWN_COEFFICIENTS = 4
 
 
+class KeptResults:
+    """ADP_GINV and ADP_DELAY of the last accepted capture, as the model expects them."""
+
+    def __init__(self, ginv, delay, source):
+        self.ginv = ginv
+        self.delay = delay
+        self.source = source
+
+
+RESET_RESULTS = KeptResults(0, 0, "reset")
+
+
+def word(low, high):
+    return (low & 0xFFFF) | (high & 0xFFFF) << 16
+
+
 class SegmentResult:
     def __init__(self):
         self.lines = []
@@ -39,8 +55,12 @@ def check_segment(segment, params, readback=None):
     readback = readback or Readback(segment.apb, params)
     result = SegmentResult()
     previous = -1
+    kept = RESET_RESULTS
     for point in segment.checkpoints:
-        check_point(segment, params, readback, point, previous, result)
+        if point.kind == "reject":
+            check_kept(segment, readback, point, previous, kept, result)
+        else:
+            kept = check_point(segment, params, readback, point, previous, result)
         previous = point.edge
     previous = -1
     for judgement in segment.judgements:
@@ -50,6 +70,7 @@ def check_segment(segment, params, readback=None):
 
 
 def check_point(segment, params, readback, point, previous, result):
+    """Checks one accepted capture and returns its results, or None when unknown."""
     where = "segment %d edge %d %s" % (segment.index, point.edge, point.kind)
     size = params.capture + HISTORY
 
@@ -67,15 +88,28 @@ def check_point(segment, params, readback, point, previous, result):
         problems.append("ADP_GINV not read since the previous check point")
     if problems:
         result.uncovered.append((point.edge, "check point %s: %s" % (where, ", ".join(problems))))
-        return
+        return None
 
     gi = (to_signed(ginv, 16), to_signed(ginv >> 16, 16))
+    expected_gi = gain_inverse(*u, *y)
+    if expected_gi is None:
+        result.uncovered.append((point.edge, "check point %s: Ag is zero, so gi is undefined"
+                                 % where))
+        return None
+    if gi == expected_gi:
+        result.lines.append("NEWTON %s: ADP_GINV (%d, %d) matches P/Ag" % (where, *gi))
+    else:
+        result.faults.append((point.edge, "ADP_GINV at %s expected (%d, %d) from P/Ag, seen "
+                              "(%d, %d)" % (where, *expected_gi, *gi)))
+    delay = readback.last_read(ADDR_ADP_DELAY, point.edge, previous)
+    kept = KeptResults(word(*expected_gi), delay, "the check point at edge %d" % point.edge)
+
     lambda_register = readback.value_at(ADDR_ADP_LAMBDA, point.edge)
     try:
         step = StepCheck(params, u, y, gi, lambda_register)
     except (StepError, np.linalg.LinAlgError) as error:
         result.uncovered.append((point.edge, "check point %s: %s" % (where, error)))
-        return
+        return kept
     result.checked += 1
     result.lines.append("NEWTON %s: gi (%d, %d), E %d, P %d, %s"
                         % (where, gi[0], gi[1], step.energy, step.power, step.summary()))
@@ -83,6 +117,42 @@ def check_point(segment, params, readback, point, previous, result):
         check_step(readback, params, point, previous, step, where, result)
     else:
         check_powers(readback, point, previous, step, where, result)
+    return kept
+
+
+# -----------------------------------------------------------------------------
+# Results kept through rejected captures
+# -----------------------------------------------------------------------------
+def check_kept(segment, readback, point, previous, kept, result):
+    where = "segment %d edge %d reject" % (segment.index, point.edge)
+    if kept is None:
+        result.uncovered.append((point.edge, "check point %s: the last accepted capture was "
+                                 "not checked" % where))
+        return
+    checked = 0
+    for name, addr, expected in (("ADP_GINV", ADDR_ADP_GINV, kept.ginv),
+                                 ("ADP_DELAY", ADDR_ADP_DELAY, kept.delay)):
+        reads = readback.reads_between(addr, previous, point.edge)
+        if not reads:
+            result.uncovered.append((point.edge, "check point %s: %s not read since the "
+                                     "previous check point" % (where, name)))
+            continue
+        if expected is None:
+            result.uncovered.append((point.edge, "check point %s: %s not read at %s"
+                                     % (where, name, kept.source)))
+            continue
+        wrong = [(edge, data) for edge, data in reads if data != expected]
+        checked += 1
+        if not wrong:
+            result.lines.append("KEPT %s: %d reads of %s hold %08x from %s"
+                                % (where, len(reads), name, expected, kept.source))
+            continue
+        cases = ["edge %d read %08x" % case for case in wrong[:SHOWN_COEFFICIENTS]]
+        result.faults.append((point.edge, "%s at %s: %d of %d reads differ from %08x from %s "
+                              "(%s)" % (name, where, len(wrong), len(reads), expected,
+                                        kept.source, "; ".join(cases))))
+    if checked:
+        result.checked += 1
 
 
 # -----------------------------------------------------------------------------

@@ -20,6 +20,7 @@ ADDR_ADP_ETRIAL = 0x05C
 ADDR_ADP_GINV = 0x060
 ADDR_ADP_PREF = 0x064
 ADDR_ADP_PTRIAL = 0x068
+ADDR_ADP_DELAY = 0x06C
 ADDR_COEF_BASE = 0x400
 ADDR_CAP_ADDR = 0x800
 ADDR_CAP_DATA = 0x804
@@ -152,6 +153,10 @@ class Readback:
             if after < read_edge <= edge:
                 found = data
         return found
+
+    def reads_between(self, addr, first, last):
+        return [(edge, data) for edge, data in self.register_reads.get(addr, ())
+                if first < edge <= last]
 
     def capture_image(self, memory, first, last, size):
         """Samples of one capture memory read in (first, last], or the missing indices."""

@@ -229,8 +229,11 @@ def status_window(edge):
 
 
 # The raise is resolved after the decision, so THR_RAISED may follow it by
-# up to four edges (interface specification, section 5.5).
+# up to four edges (interface specification, section 5.5). A commit whose
+# CMD write completes up to RAISE_DISCARD edges after the decision discards
+# the raise before it reaches THR_RAISED, and a later one leaves it set.
 RAISE_LATE = 4
+RAISE_DISCARD = 3
 
 
 def raise_window(edge):
@@ -408,6 +411,8 @@ class Update:
         self.decision = decision
         self.state = state
         self.discard_edge = None
+        self.raise_window = None
+        self.raise_discarded = False
 
     @property
     def apply_edge(self):
@@ -530,10 +535,15 @@ class ControlModel:
     def resolve_commit(self, commit):
         """Weights and pulse of a commit from the shadow values and the weights in force."""
         for update in self.updates:
-            if update.decision_edge <= commit.edge < update.end_edge:
+            if update.decision_edge <= commit.edge <= update.end_edge:
                 update.discard_edge = commit.edge - 1
                 self.remove_state(update.state)
                 self.pulses.pop(update.state.version, None)
+                if (update.raise_window is not None
+                        and commit.edge - update.decision_edge <= RAISE_DISCARD):
+                    self.fsc_events[ST_THR_RAISED].remove(update.raise_window)
+                    update.raise_window = None
+                    update.raise_discarded = True
         in_force = self.applied(commit.edge)
         shadow = [carrier_tuple(entry) for entry in commit.carriers]
         enabled_before = [bool(entry[1] & 1) for entry in in_force.carriers]
@@ -573,7 +583,8 @@ class ControlModel:
         self.updates.append(update)
         self.add_state(state)
         if decision.raised:
-            self.fsc_events[ST_THR_RAISED].append(raise_window(edge))
+            update.raise_window = raise_window(edge)
+            self.fsc_events[ST_THR_RAISED].append(update.raise_window)
         return update
 
     def note_used_frame(self, next_frame, decision):

@@ -349,7 +349,6 @@ def test_check_refuses_short_or_empty_traces(tmp_path, samples):
 # Measurements
 # -----------------------------------------------------------------------------
 def test_measurements_on_known_signals():
-    pytest.importorskip("scipy")
     import measure
 
     count = 1 << 16
@@ -496,8 +495,9 @@ def plant_capture(depth, rms, seed=RNG_SEED):
     unit = (u[0] + 1j * u[1]) / 32768
     out = 0.9 * np.exp(0.2j) * (unit - 0.15 * unit * np.abs(unit) ** 2)
     y = np.round(out.real * 32768).astype(np.int64), np.round(out.imag * 32768).astype(np.int64)
-    gain = np.vdot(unit[8:], out[8:]) / np.vdot(unit[8:], unit[8:])
-    inverse = 16384 / gain
+    u_c = u[0] + 1j * u[1]
+    y_c = y[0] + 1j * y[1]
+    inverse = 16384 * np.vdot(u_c[8:], u_c[8:]) / np.vdot(u_c[8:], y_c[8:])
     return u, y, (int(round(inverse.real)), int(round(inverse.imag)))
 
 
@@ -505,9 +505,13 @@ def word(i, q):
     return (int(i) & 0xFFFF) | (int(q) & 0xFFFF) << 16
 
 
-def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0):
+def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0, gi_offset=0, later=(),
+               delay=None):
+    """Trace of one check point. later holds (address, word) reads after it, which end
+    with an N reject record."""
     params = STEP_PARAMS
     u, y, gi = plant_capture(params.capture, 0.2)
+    gi = (gi[0] + gi_offset, gi[1])
     reference = newton_ref.StepCheck(params, u, y, gi, 0)
     delta = newton_ref.solve_binary32(*reference.r, *reference.g, 0)
     if edit_step:
@@ -527,6 +531,8 @@ def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0):
             reads.append(word(i, q))
             edge += 3
     singles = [(0x060, word(*gi)), (0x028, 0), (0x054, 0)]
+    if delay is not None:
+        singles.append((0x06C, delay))
     if kind == "eval":
         singles += [(0x05C, newton_ref.binary32_bits(float(reference.energy))),
                     (0x068, newton_ref.binary32_bits(float(reference.power)))]
@@ -542,12 +548,19 @@ def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0):
         steps.append((edge, "R", addr, 0, 0))
         reads.append(value)
         edge += 3
+    additions = {edge: ["N %d %s" % (edge, kind)]}
+    if later:
+        edge += 300
+        for addr, value in later:
+            steps.append((edge, "R", addr, 0, 0))
+            reads.append(value)
+            edge += 3
+        additions[edge] = ["N %d reject" % edge]
 
     x_i, x_q = random_samples(STEP_SLOTS, 3000.0)
     segment = generate(params, x_i, x_q, np.ones(STEP_SLOTS, dtype=bool), steps, read_data=reads)
     path = tmp_path / ("%s.trace" % kind)
-    write_trace(path, segment, params, {"test": kind, "slots": STEP_SLOTS},
-                additions={edge: ["N %d %s" % (edge, kind)]})
+    write_trace(path, segment, params, {"test": kind, "slots": STEP_SLOTS}, additions=additions)
     return str(path)
 
 
@@ -569,6 +582,75 @@ def test_step_check_point_finds_a_wrong_step(tmp_path, capsys):
 
 def test_step_check_point_needs_the_whole_capture(tmp_path, capsys):
     assert check_trace.main([step_trace(tmp_path, drop_reads=1), "--quiet"]) == 2
+
+
+def test_gain_inverse_is_rounded_and_saturated():
+    def capture(u, y):
+        pad = [0] * newton_ref.HISTORY
+        return ([*pad, *(int(v.real) for v in u)], [*pad, *(int(v.imag) for v in u)],
+                [*pad, *(int(v.real) for v in y)], [*pad, *(int(v.imag) for v in y)])
+    assert newton_ref.gain_inverse(*capture([300, 200j], [300, 200j])) == (16384, 0)
+    assert newton_ref.gain_inverse(*capture([300, 200j], [300j, -200])) == (0, -16384)
+    # 16384 * 9/21 = 7021.71 and 16384 * 9/(-21j) = 7021.71j
+    assert newton_ref.gain_inverse(*capture([3], [7])) == (7022, 0)
+    assert newton_ref.gain_inverse(*capture([3], [-7j])) == (0, 7022)
+    # P = 3 and Ag = 32768 give 1.5, a tie, rounded up
+    ties = capture([1, 1, 1], [10923, 10923, 10922])
+    assert newton_ref.gain_inverse(*ties) == (2, 0)
+    assert newton_ref.gain_inverse(*capture([1, 1, 1], [-10923, -10923, -10922])) == (-1, 0)
+    # 2.0 and -2.1 lie beyond Q2.14
+    assert newton_ref.gain_inverse(*capture([400, -400], [200, -200])) == (32767, 0)
+    assert newton_ref.gain_inverse(*capture([400, -400], [-190, 190])) == (-32768, 0)
+    assert newton_ref.gain_inverse(*capture([400], [0])) is None
+
+
+def test_step_check_point_finds_a_wrong_gain_inverse(tmp_path, capsys):
+    assert check_trace.main([step_trace(tmp_path, gi_offset=1)]) == 1
+    assert "ADP_GINV at segment 0" in capsys.readouterr().out
+
+
+REJECT_DELAY = 0x0000036A
+
+
+def test_reject_check_point_keeps_the_accepted_results(tmp_path, capsys):
+    _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
+    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)] * 2
+    assert check_trace.main([step_trace(tmp_path, delay=REJECT_DELAY, later=later)]) == 0
+    text = capsys.readouterr().out
+    assert "2 reads of ADP_GINV hold" in text
+    assert "2 reads of ADP_DELAY hold" in text
+
+
+@pytest.mark.parametrize("changed", [0, 1])
+def test_reject_check_point_finds_an_overwritten_result(tmp_path, capsys, changed):
+    _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
+    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)]
+    addr, value = later[changed]
+    later.append((addr, value + 1))
+    assert check_trace.main([step_trace(tmp_path, delay=REJECT_DELAY, later=later)]) == 1
+    name = ("ADP_GINV", "ADP_DELAY")[changed]
+    assert "%s at segment 0" % name in capsys.readouterr().out
+
+
+def test_reject_check_point_needs_its_reads(tmp_path, capsys):
+    _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
+    later = [(0x060, word(*gi))]
+    assert check_trace.main([step_trace(tmp_path, delay=REJECT_DELAY, later=later)]) == 2
+    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)]
+    assert check_trace.main([step_trace(tmp_path, later=later), "--quiet"]) == 2
+
+
+def test_reject_check_point_before_any_capture_expects_reset_values(tmp_path):
+    params = STEP_PARAMS
+    x_i, x_q = random_samples(STEP_SLOTS, 3000.0)
+    for value, code in ((0, 0), (0x100, 1)):
+        steps = [(20, "W", 0x008, 0x31, 0xF), (400, "R", 0x060, 0, 0), (403, "R", 0x06C, 0, 0)]
+        segment = generate(params, x_i, x_q, np.ones(STEP_SLOTS, dtype=bool), steps,
+                           read_data=[0, value])
+        path = tmp_path / ("reset%d.trace" % code)
+        write_trace(path, segment, params, {"test": "reject", "slots": STEP_SLOTS},
+                    additions={410: ["N 410 reject"]})
+        assert check_trace.main([str(path), "--quiet"]) == code
 
 
 def test_eval_check_point_compares_powers(tmp_path, capsys):
@@ -751,7 +833,6 @@ def shaped_carrier(count, centre, symbol_rate, seed):
 
 
 def test_acpr_of_a_known_spectrum():
-    pytest.importorskip("scipy")
     import measure
 
     count = 1 << 17
@@ -770,7 +851,6 @@ def test_acpr_of_a_known_spectrum():
 
 
 def test_block_acpr_of_a_known_spectrum():
-    pytest.importorskip("scipy")
     import measure
 
     count = 1 << 17
@@ -838,7 +918,6 @@ def measured_trace(tmp_path, targets, name):
 
 
 def test_targets_on_measurement_windows(tmp_path, capsys):
-    pytest.importorskip("scipy")
     met = measured_trace(tmp_path, ["T late acpr < -40", "T late evm <= 1", "T late acpr < early"],
                          "met.trace")
     assert check_trace.main([met]) == 0
@@ -1578,6 +1657,75 @@ def test_settings_written_from_the_frame_end_to_the_decision_wait_a_frame(roomy_
     path = tmp_path / "settings.trace"
     write_trace(path, segment, params, {"test": "settings"})
     assert check_trace.main([str(path), "--quiet"]) == 0
+
+
+def raising_update(roomy_run):
+    """The update from the judged frame made to raise by a RAISE of zero, and that write."""
+    frame, end = judged_frame(roomy_run)
+    guard = [(end - 1, "W", 0x034, 0x8FF60000, 0xF)]
+    run = settings_run(guard)
+    update = next(update for update in run.control.updates if update.frame == frame)
+    assert update.decision.raised and update.discard_edge is None
+    return update, guard
+
+
+def raise_windows(run, decision_edge):
+    return [window for window in run.control.fsc_events[registers.ST_THR_RAISED]
+            if window[0] == decision_edge]
+
+
+@pytest.mark.parametrize("late", [1, 2, 3, 4])
+def test_commit_just_after_a_raising_decision(roomy_run, late):
+    update, guard = raising_update(roomy_run)
+    decision_edge = update.decision_edge
+    run = settings_run(guard + [(decision_edge + late, "W", 0x00C, 0x1, 0xF)])
+    commit = run.control.commits[1]
+    same = [entry for entry in run.control.updates if entry.frame == update.frame]
+    if late == 1:
+        # requested in the cycle that ends at the decision edge, so the frame is not used
+        assert same == [] and update.frame not in dict(run.used_frames)
+    else:
+        assert len(same) == 1 and same[0].discard_edge == commit.edge - 1
+        assert same[0].raise_discarded == (late <= registers.RAISE_DISCARD)
+    assert len(raise_windows(run, decision_edge)) == (late > registers.RAISE_DISCARD)
+    assert run.control.applied(commit.apply_edge).offset == 0
+
+
+@pytest.mark.parametrize("early", [0, 1])
+def test_commit_at_the_edge_that_applies_an_update(roomy_run, early):
+    update, guard = raising_update(roomy_run)
+    run = settings_run(guard + [(update.apply_edge - early, "W", 0x00C, 0x1, 0xF)])
+    commit = run.control.commits[1]
+    same = next(entry for entry in run.control.updates if entry.frame == update.frame)
+    assert len(raise_windows(run, update.decision_edge)) == 1
+    # a commit that completes at the apply edge still discards the update
+    assert same.discard_edge == commit.edge - 1 and not same.raise_discarded
+    assert run.control.applied(commit.apply_edge).offset == 0
+    assert run.control.applied(update.apply_edge).source is not same
+
+
+def test_check_judges_thr_raised_after_a_discarded_raise(roomy_run, tmp_path):
+    update, guard = raising_update(roomy_run)
+    decision_edge = update.decision_edge
+    x_i, x_q = carrier_signal(FS_SLOTS)
+    params = Params()
+    segment = generate(params, x_i, x_q, np.ones(FS_SLOTS, dtype=bool),
+                       fair_share_program(budgets=ROOMY_BUDGETS) + guard
+                       + [(decision_edge + 2, "W", 0x00C, 0x1, 0xF),
+                          (decision_edge + 100, "R", 0x020, 0, 0)])
+    path = tmp_path / "discard.trace"
+    write_trace(path, segment, params, {"test": "discard"})
+    assert check_trace.main([str(path), "--quiet"]) == 0
+    lines = path.read_text().splitlines()
+    later = [index for index, line in enumerate(lines)
+             if line.startswith("A ") and " R 020 " in line
+             and int(line.split()[1]) == decision_edge + 100]
+    assert later and not int(lines[later[0]].split()[4], 16) & 1 << registers.ST_THR_RAISED
+    fields = lines[later[0]].split()
+    fields[4] = "%08x" % (int(fields[4], 16) | 1 << registers.ST_THR_RAISED)
+    lines[later[0]] = " ".join(fields)
+    path.write_text("\n".join(lines) + "\n")
+    assert check_trace.main([str(path), "--quiet"]) == 1
 
 
 def test_check_of_weight_share_and_state_reads(tmp_path):
