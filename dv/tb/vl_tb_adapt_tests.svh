@@ -1355,12 +1355,32 @@
   // ==========================================================================
   // adapt_reject: CORR and GAIN rejections of the Gram capture
   // ==========================================================================
+  bit [31:0] kept_ginv;
+  bit [31:0] kept_delay;
+  int        kept_reads;
+
+  // ADP_GINV and ADP_DELAY hold the results of the last accepted capture
+  task read_kept(string what);
+    bit [31:0] ginv;
+    bit [31:0] delay;
+    reg_read(REG_ADP_GINV, ginv);
+    reg_read(REG_ADP_DELAY, delay);
+    kept_reads++;
+    if (ginv != kept_ginv || delay != kept_delay)
+      tb_error($sformatf({"edge %0d: ADP_GINV %08x and ADP_DELAY %08x in the %s phase, ",
+                          "%08x and %08x after the accepted capture"}, master.done_edge, ginv,
+                         delay, what, kept_ginv, kept_delay));
+  endtask
+
   // Captures are retried every permitted frame start, so a phase runs until
-  // its counter moves and the counts are then compared by reason only
+  // its counter moves and the counts are then compared by reason only. The
+  // results are read at every poll and once more with the engine idle, and
+  // the N record hands those reads to the model.
   task reject_phase(int reason, int counter, string what);
     int        start_count[REASON_GAIN+1];
     int        end_count[REASON_GAIN+1];
     int        deadline;
+    int        gram_builds = engine_entries[ENGINE_GRAM];
     bit [31:0] stat;
     for (int index = REASON_CLIP; index <= REASON_GAIN; index++)
       read_count(CNT_REJ_CLIP + index - REASON_CLIP, start_count[index]);
@@ -1372,6 +1392,7 @@
            error_count == 0) begin
       poll_for(STATE_POLL * 4);
       read_count(counter, end_count[reason]);
+      read_kept(what);
     end
     if (end_count[reason] == start_count[reason])
       tb_error($sformatf("%s capture not rejected", what));
@@ -1394,6 +1415,12 @@
     reg_read(REG_ADP_STAT, stat);
     if (stat[STAT_REASON+:4] != reason)
       tb_error($sformatf("ADP_STAT reason %0d after the %s phase", stat[STAT_REASON+:4], what));
+    if (engine_entries[ENGINE_GRAM] != gram_builds)
+      tb_error($sformatf("Gram build seen in the %s phase, so a capture was accepted", what));
+
+    read_kept(what);
+    run_slots(2);
+    trace_record($sformatf("N %0d reject", edge_now()));
     figure($sformatf("rejections_%0d", reason),
            $sformatf("%0d %s rejections", end_count[reason] - start_count[reason], what));
     cover_hit({"capture rejected: ", what});
@@ -1402,11 +1429,29 @@
   task test_adapt_reject();
     int        iter;
     bit [31:0] qual;
-    plant_delay = REJECT_PLANT_DELAY;
+    plant_delay = KEPT_PLANT_DELAY;
     adapt_setup(ADAPT_SLOTS, 3000000);
     run_until(1000);
-    tb_note($sformatf("PLANT_DELAY %0d puts the correlation peak near lag %0.1f", plant_delay,
-                      1.0 + plant.receiver.latency - real'(plant_delay) + 32.0));
+
+    // accepted capture, then a step checked like adapt_step
+    adapt_enable(1'b0, 1'b1);
+    wait_engine_left(ENGINE_IDLE, START_TIMEOUT, "adapt_reject step");
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_reject step");
+    step_checkpoint("step");
+    adapt_disable();
+    poll_state();
+    reg_read(REG_ADP_GINV, kept_ginv);
+    reg_read(REG_ADP_DELAY, kept_delay);
+    read_count(CNT_ITER, iter);
+    if (iter != 1) tb_error($sformatf("ITER %0d after one step", iter));
+
+    plant.receiver.phase_deg += REJECT_PHASE_TURN;
+    plant_delay = REJECT_PLANT_DELAY;
+    reg_write(REG_CAP_CFG, 32'(plant_delay));
+    tb_note($sformatf({"PLANT_DELAY %0d puts the correlation peak near lag %0.1f, receiver ",
+                       "phase now %0.1f degrees"}, plant_delay,
+                      1.0 + plant.receiver.latency - real'(plant_delay) + 32.0,
+                      plant.receiver.phase_deg));
 
     // correlation peak beyond lag 63
     reject_phase(REASON_CORR, CNT_REJ_CORR, "CORR");
@@ -1419,8 +1464,9 @@
     reg_write(REG_CAP_QUAL, qual);
     reject_phase(REASON_GAIN, CNT_REJ_GAIN, "GAIN");
 
-    read_count(CNT_ITER, iter);
-    if (iter != 0) tb_error($sformatf("ITER %0d with every capture rejected", iter));
+    expect_count(CNT_ITER, 1, "ITER with every capture after the step rejected");
+    figure("kept", $sformatf("ADP_GINV %08x and ADP_DELAY %08x over %0d reads", kept_ginv,
+                             kept_delay, kept_reads));
   endtask
 
   // ==========================================================================

@@ -1040,6 +1040,186 @@
   endtask
 
   // ==========================================================================
+  // fsc_commit_edge: carrier commits at the edges of a raising update
+  // ==========================================================================
+  // A RAISE of zero is held for the whole run with budgets at full scale, so
+  // every used frame raises the threshold. Each part recommits the same
+  // carriers with the command placed at one edge of the update decided from
+  // the frame that starts where the previous commit applied. Every part's
+  // update is discarded, so the threshold in force stays at THRESH until the
+  // update decided after the last commit applies.
+  localparam int COMMIT_EDGE_LOG2   = 12;
+  localparam int COMMIT_EDGE_FRAMES = 30;
+  localparam int COMMIT_EDGE_SETTLE = 8;        // command to the first read
+
+  // First frame start that can apply the update decided from frame
+  function int fsc_update_start(int frame);
+    return fsc_next_frame(frame + fsc_frame_length + 2 * FSC_DECIDE - 1);
+  endfunction
+
+  // A commit whose command completes at command_edge, with the update decided
+  // at edge decision either applied first or discarded. The weights read
+  // after the command are those in force. The SHARE reads show the check
+  // whether the frame before the decision was used.
+  task fsc_commit_at(int command_edge, int decision, bit update_applies, bit raised,
+                     string what, output int frame_start);
+    int        expected[MAX_CARRIERS];
+    int        seen[MAX_CARRIERS];
+    int        kept[MAX_CARRIERS];
+    int        apply_edge = -1;
+    int        raises = update_applies ? 1 : 0;
+    int        bank = update_applies ? 1 - pulse_bank : pulse_bank;
+    bit [31:0] state;
+    bit [31:0] eff;
+    bit [31:0] status;
+    bit [31:0] share;
+
+    for (int c = 0; c < MAX_CARRIERS; c++) kept[c] = fsc_weight[c];
+    fsc_watch(command_edge - EDGE_LEAD);
+    if (command_edge - EDGE_LEAD > decision && fsc_last_decision != decision)
+      tb_error($sformatf("%s: no update decided at edge %0d", what, decision));
+    fsc_write_at(REG_CMD, 32'h1 << CMD_COMMIT, command_edge, {"CMD.COMMIT ", what});
+    commit_pending = 1'b1;
+    tb_note($sformatf("%s: commit issued at edge %0d", what, command_edge));
+
+    // update applied or discarded
+    run_slots(COMMIT_EDGE_SETTLE);
+    reg_read(REG_STATUS, status);
+    reg_read(REG_STATE, state);
+    reg_read(REG_CFR_EFF, eff);
+    fsc_read_weights(fsc_weight);
+    for (int c = 0; c < fsc_carriers(); c++) reg_read(carrier_addr(c, CAR_SHARE), share);
+    if (status[ST_THR_RAISED] != raised)
+      tb_error($sformatf("%s: STATUS.THR_RAISED %0d after the command, expected %0d", what,
+                         status[ST_THR_RAISED], raised));
+    if (state[STATE_UPDATE_PEND])
+      tb_error($sformatf("%s: STATE.UPDATE_PEND set after the command", what));
+    if (eff[EFF_BANK] != bank)
+      tb_error($sformatf("%s: pulse bank %0d in force after the command, expected %0d", what,
+                         eff[EFF_BANK], bank));
+    fsc_raises += raises;
+    if (int'(eff[15:0]) != fsc_thresh + fsc_raises * fsc_thr_step)
+      tb_error($sformatf("%s: threshold in force %0d after the command, expected %0d", what,
+                         eff[15:0], fsc_thresh + fsc_raises * fsc_thr_step));
+    if (!update_applies)
+      for (int c = 0; c < num_carriers; c++)
+        if (fsc_weight[c] != kept[c])
+          tb_error($sformatf("%s: carrier %0d WEIGHT %0d after a discarded update, was %0d",
+                             what, c, fsc_weight[c], kept[c]));
+    pulse_bank = bank;
+    fsc_commit_weights(expected);
+
+    // commit applied at a later frame start, within its bound
+    while (apply_edge < 0) begin
+      run_slots(test_rng.range(8, 24));
+      reg_read(REG_STATE, state);
+      if (master.aborted) return;
+      if (state[STATE_COMMIT_PEND] && state[STATE_UPDATE_PEND])
+        tb_error($sformatf("edge %0d: UPDATE_PEND set while a commit is pending",
+                           master.done_edge));
+      if (!state[STATE_COMMIT_PEND]) apply_edge = master.done_edge;
+      else if (master.done_edge > command_edge + COMMIT_READY_SLOTS + fsc_frame_length) begin
+        tb_error($sformatf("%s: commit issued at edge %0d not applied by edge %0d", what,
+                           command_edge, master.done_edge));
+        return;
+      end
+    end
+    frame_start = (apply_edge / fsc_frame_length) * fsc_frame_length;
+    commit_pending = 1'b0;
+    if (frame_start <= command_edge)
+      tb_error($sformatf("%s: commit issued at edge %0d applied at frame start %0d", what,
+                         command_edge, frame_start));
+    tb_note($sformatf("%s: commit applied at frame start %0d", what, frame_start));
+
+    // registers, weights, bank and threshold in force
+    reg_check(REG_STATUS, 32'h1 << ST_COMMIT_DONE, 32'h1 << ST_COMMIT_DONE, "COMMIT_DONE");
+    reg_check(REG_STATUS, 32'(raised) << ST_THR_RAISED, 32'h1 << ST_THR_RAISED,
+              {"THR_RAISED ", what});
+    reg_write(REG_STATUS, (32'h1 << ST_COMMIT_DONE) | (32'h1 << ST_THR_RAISED));
+    fsc_read_weights(seen);
+    for (int c = 0; c < num_carriers; c++) begin
+      reg_check(carrier_addr(c, CAR_ACT_FREQ), sh_freq[c], '1, "ACT_FREQ");
+      reg_check(carrier_addr(c, CAR_ACT_CFG), sh_cfg[c], '1, "ACT_CFG");
+      reg_check(carrier_addr(c, CAR_ACT_BUDGET), sh_budget[c], '1, "ACT_BUDGET");
+      if (seen[c] != expected[c])
+        tb_error($sformatf("%s: carrier %0d WEIGHT %0d after the commit, expected %0d", what, c,
+                           seen[c], expected[c]));
+      fsc_in_force[c] = sh_cfg[c][0];
+      fsc_weight[c] = seen[c];
+    end
+    reg_read(REG_CFR_EFF, eff);
+    if (eff[EFF_BANK] == pulse_bank || !eff[EFF_VALID] || !eff[EFF_ACTIVE])
+      tb_error($sformatf("%s: CFR_EFF %08x after the commit, bank %0d expected", what, eff,
+                         1 - pulse_bank));
+    if (int'(eff[15:0]) != fsc_thresh + fsc_raises * fsc_thr_step)
+      tb_error($sformatf("%s: threshold in force %0d after the commit, expected %0d", what,
+                         eff[15:0], fsc_thresh + fsc_raises * fsc_thr_step));
+    pulse_bank = 1 - pulse_bank;
+    reg_read(REG_STATE, state);
+    if (state[STATE_UPDATE_PEND])
+      tb_error($sformatf("%s: UPDATE_PEND set right after the commit applied", what));
+    fsc_eff = eff;
+    fsc_state = state;
+    fsc_last_apply = frame_start;
+    fsc_poll_first = edge_now();
+    fsc_poll_last = edge_now();
+  endtask
+
+  task test_fsc_commit_edge();
+    int frame;
+    int decision;
+    int update_start;
+    int slots = COMMIT_EDGE_FRAMES << COMMIT_EDGE_LOG2;
+    fsc_stream = new(stimulus_rng, EDGE_RMS);
+    fsc_add(-30.0, 1, 1'b0, EDGE_BUDGET);
+    fsc_add(0.0, 2, 1'b1, EDGE_BUDGET);
+    fsc_add(30.0, 1, 1'b1, EDGE_BUDGET);
+    fsc_start(slots);
+    if (fsc_carriers() < 3) begin
+      end_test("fsc_commit_edge needs three carriers");
+      return;
+    end
+
+    fsc_configure(COMMIT_EDGE_LOG2, EDGE_THRESH, 4, FSC_STEP, EDGE_THR_STEP, EDGE_THR_MAX);
+    reg_write(REG_FSC_GUARD, EDGE_GUARD_LOW);
+    for (int c = 0; c < 3; c++) fsc_write_carrier(c, 1'b1);
+    fsc_wait_offset(100);
+    fsc_commit(frame);
+
+    // one edge before the edge that applies the update
+    decision = frame + fsc_frame_length + FSC_DECIDE;
+    update_start = fsc_update_start(frame);
+    fsc_commit_at(update_start - 2, decision, 1'b0, 1'b1, "one edge before the apply edge",
+                  frame);
+
+    // one to four edges after the raising decision
+    for (int late = 1; late <= 4; late++) begin
+      decision = frame + fsc_frame_length + FSC_DECIDE;
+      fsc_commit_at(decision + late, decision, 1'b0, late == 4,
+                    $sformatf("%0d edge%s after the decision", late, late == 1 ? "" : "s"),
+                    frame);
+    end
+
+    // at the apply edge
+    decision = frame + fsc_frame_length + FSC_DECIDE;
+    update_start = fsc_update_start(frame);
+    fsc_commit_at(update_start - 1, decision, 1'b0, 1'b1, "at the apply edge", frame);
+
+    // the update after the last commit raises, and the polls judge it
+    update_start = fsc_update_start(frame);
+    if (update_start + 4 * FSC_POLL > slots)
+      tb_error($sformatf("run of %0d slots ends before the last update is polled at %0d", slots,
+                         update_start));
+    fsc_watch(update_start + 4 * FSC_POLL);
+    figure("fsc_commit_edge", $sformatf("%0d updates decided, %0d raises, threshold in force %0d",
+                                        fsc_decisions, fsc_raises, fsc_eff[15:0]));
+    if (int'(fsc_eff[15:0]) != fsc_thresh + fsc_thr_step)
+      tb_error($sformatf("threshold in force %0d at the end, expected %0d", fsc_eff[15:0],
+                         fsc_thresh + fsc_thr_step));
+    run_until(slots);
+  endtask
+
+  // ==========================================================================
   // fsc_retune: one carrier retuned mid-capture and mid-frame
   // ==========================================================================
   // The command is given 2,200 slots into a frame of 8,192, while a Gram

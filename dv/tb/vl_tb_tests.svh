@@ -38,9 +38,14 @@ localparam int  COUNT_LATENCY     = 300;      // event to counter, at most
 // ----------------------------------------------------------------------------
 // PLANT_DELAY 98 against the plant latency of 130.4 puts the correlation peak
 // at lag 65.4, beyond the last lag of 63. GAIN_MIN is 1.0 in Q2.6, above the
-// receiver gain of 0.71.
+// receiver gain of 0.71. The accepted capture before them is delayed 4
+// samples more than the GAIN captures, and the receiver phase then turns, so
+// that a rejected capture that wrote its own results would change both
+// ADP_DELAY and ADP_GINV.
 localparam int  REJECT_PLANT_DELAY = 98;
 localparam int  REJECT_GAIN_MIN    = 64;
+localparam int  KEPT_PLANT_DELAY   = 124;
+localparam real REJECT_PHASE_TURN  = 40.0;    // degrees
 localparam real POWER_STEP_DB      = 3.0;
 localparam int  POWER_STEP_LEAD    = 64;      // slots from the trial swap to the frame start
 localparam int  HALVE_ROUNDS       = 10;
@@ -1515,6 +1520,7 @@ class vl_tests extends vl_env;
       "fsc_cluster": test_fsc_cluster();
       "fsc_update_once": test_fsc_update_once();
       "fsc_sample_edge": test_fsc_sample_edge();
+      "fsc_commit_edge": test_fsc_commit_edge();
       "fsc_retune":  test_fsc_retune();
       "fsc_build":   test_fsc_build();
       "fsc_papr":    test_fsc_papr();
