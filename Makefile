@@ -12,7 +12,7 @@ MODEL_FILES := $(shell cat $(MODEL_F))
 TB_F    := dv/tb.f
 TESTS   := dv/cases/tests.txt
 ONLY    ?=
-UNIT_TESTS := vl_nwt_tb vl_fsc_meas_tb vl_fsc_ctl_tb
+UNIT_TESTS := vl_nwt_tb vl_fsc_meas_tb vl_fsc_ctl_tb vl_cap_farrow_tb
 
 include tools/tools.mk
 include syn/libs.mk
