@@ -6,7 +6,8 @@
 
 The field masks and shifts are compared with the bits that a simulation of
 the register unit shows a write storing, a read returning or a write acting
-on, word by word.
+on, word by word. The access type of each register in the specification's
+register map is compared with what the same simulation shows writes doing.
 """
 
 import argparse
@@ -124,6 +125,9 @@ NOT_FIELDS = re.compile(r"VL_(ADDR_\w+|CAR_\w+|CNT_\w+|NUM_\w+|RESET_\w+|\w+_RES
 
 BITS_WORD = re.compile(
     r"^word ([0-9a-fA-F]+) mapped ([01]) read ([0-9a-fA-F]{8}) act ([0-9a-fA-F]{8})$")
+BITS_ACCESS = re.compile(
+    r"^access ([0-9a-fA-F]+) accepted ([01]) varied ([0-9a-fA-F]{8}) "
+    r"cleared ([0-9a-fA-F]{8}) stray ([0-9a-fA-F]{8}) counter ([0-9a-fA-F]{4}) missed ([01])$")
 BITS_PARAMETER = re.compile(r"^parameter (\w+) (\d+)$")
 BITS_DONE = re.compile(r"^sweep done, (\d+) words$")
 
@@ -241,27 +245,32 @@ def field_layout(c_header):
 # Field masks against the register unit
 # ----------------------------------------------------------------------------
 def read_bits(path):
-    """Bits read or acting per mapped word address, and the build parameters."""
-    words, parameters, problems, done, count = {}, {}, [], None, 0
+    """Bits read or acting and write effects per word address, and the build parameters."""
+    words, reads, accesses, parameters, problems, done, count = {}, {}, {}, {}, [], None, 0
     if not path.is_file():
-        return words, parameters, [f"{path.name}: register bit log missing"]
+        return words, accesses, parameters, [f"{path.name}: register bit log missing"]
     for line in path.read_text().splitlines():
         line = line.strip()
-        word, parameter, end = (pattern.match(line) for pattern in
-                                (BITS_WORD, BITS_PARAMETER, BITS_DONE))
+        word, access, parameter, end = (pattern.match(line) for pattern in
+                                        (BITS_WORD, BITS_ACCESS, BITS_PARAMETER, BITS_DONE))
         if word:
             count += 1
+            reads[int(word.group(1), 16)] = int(word.group(3), 16)
             if word.group(2) == "1":
                 words[int(word.group(1), 16)] = int(word.group(3), 16) | int(word.group(4), 16)
+        elif access:
+            values = [int(group, 16) for group in access.groups()]
+            accesses[values[0]] = dict(zip(ACCESS_FLAGS, values[1:]), read=reads.get(values[0], 0))
         elif parameter:
             parameters[parameter.group(1)] = int(parameter.group(2))
         elif end:
             done = int(end.group(1))
-        elif line.startswith(("word", "parameter", "sweep")):
+        elif line.startswith(("word", "access", "parameter", "sweep")):
             problems.append(f"{path.name}: line not understood: {line}")
-    if done is None or done != count:
-        problems.append(f"{path.name}: sweep incomplete, {count} words")
-    return words, parameters, problems
+    if done is None or done != count or len(accesses) != count:
+        problems.append(f"{path.name}: sweep incomplete, {count} words, "
+                        f"{len(accesses)} access lines")
+    return words, accesses, parameters, problems
 
 
 def lowest_bit(mask):
@@ -290,14 +299,20 @@ def register_at(address, c_header):
 
 
 def header_fields(entries, c_header):
-    """Fields as (name, mask, shift), shift None where the header gives none."""
-    fields = []
+    """Readable fields as (name, mask, shift), shift None where the header gives none.
+
+    The header gives no shift macro for a field that starts at bit 0, so any
+    other mask without its _SHIFT macro is a problem and not a shift of 0.
+    """
+    fields, problems = [], []
     for entry in entries:
+        shift_needed = None
         if isinstance(entry, tuple):
             mask_name, shift_name = entry
         elif entry.endswith("_MASK"):
             mask_name, shift_name = entry, entry[: -len("_MASK")] + "_SHIFT"
-            shift_name = shift_name if shift_name in c_header else None
+            if shift_name not in c_header:
+                shift_name, shift_needed = None, shift_name
         else:
             mask_name, shift_name = None, entry
         mask = c_header.get(mask_name) if mask_name else None
@@ -305,20 +320,20 @@ def header_fields(entries, c_header):
         if mask_name is None and shift is not None:
             mask = 1 << shift
         if mask is None or (shift_name and shift is None):
-            fields.append((mask_name or shift_name, None, None))
+            problems.append(f"cannot read field {mask_name or shift_name}")
+        elif shift_needed and lowest_bit(mask):
+            problems.append(f"field {mask_name} starts at bit {lowest_bit(mask)}, "
+                            f"no {shift_needed}")
         else:
             fields.append((mask_name or shift_name, mask, shift if mask_name else None))
-    return fields
+    return fields, problems
 
 
 def compare_register(name, key, seen, c_header):
     """Each field against the RTL bits between its neighbours in the header."""
-    differences = []
     seen &= ~UNNAMED.get(key, 0)
-    fields = header_fields(REGISTER_FIELDS[key], c_header)
-    for field, mask, _ in fields:
-        if mask is None:
-            differences.append(f"{name}: cannot read field {field}")
+    fields, problems = header_fields(REGISTER_FIELDS[key], c_header)
+    differences = [f"{name}: {line}" for line in problems]
     fields = sorted((field for field in fields if field[1]), key=lambda field: lowest_bit(field[1]))
 
     named = 0
@@ -340,17 +355,19 @@ def compare_register(name, key, seen, c_header):
 
 
 def compare_build(seen, parameters, c_header):
-    differences = []
+    fields, problems = header_fields([mask_name for mask_name, _ in BUILD_FIELDS], c_header)
+    layout = {field: (mask, shift or 0) for field, mask, shift in fields}
+    differences = [f"BUILD: {line}" for line in problems]
     named = 0
     for mask_name, parameter in BUILD_FIELDS:
-        mask = c_header.get(mask_name)
-        shift = c_header.get(mask_name[: -len("_MASK")] + "_SHIFT", 0)
         expected = parameters.get(parameter)
         if parameter == "CAP_DEPTH" and expected:
             expected = expected.bit_length() - 1
-        if mask is None or shift is None or expected is None:
-            differences.append(f"BUILD: cannot read field {mask_name}")
+        if expected is None:
+            differences.append(f"BUILD: no {parameter} in the sweep log")
+        if mask_name not in layout or expected is None:
             continue
+        mask, shift = layout[mask_name]
         named |= mask
         if (seen & mask) >> shift != expected:
             differences.append(f"BUILD field {mask_name}: header mask {mask:#010x} shift {shift} "
@@ -395,6 +412,102 @@ def compare_fields(words, parameters, c_header):
     return differences, compared
 
 
+# ----------------------------------------------------------------------------
+# Access types against the register unit
+# ----------------------------------------------------------------------------
+ACCESS_FLAGS = ("accepted", "varied", "cleared", "stray", "counter", "missed")
+ACCESS_TYPES = "RW|RO|WO|W1C|WC"
+SPEC_HEADING = re.compile(r"^(\d+(?:\.\d+)*)\.? +(\S[^\n]*)\n[=\-~^]{3,}\n", re.M)
+SPEC_ROW = re.compile(rf"^0x[0-9A-Fa-f]+\s+(\w+)\s+({ACCESS_TYPES})\s", re.M)
+SPEC_INLINE = re.compile(rf"``(\w+)``\s+\(0x[0-9A-Fa-f]+,\s+({ACCESS_TYPES})[,)]")
+SPEC_CODE = re.compile(rf"\(({ACCESS_TYPES})\)")
+
+# The specification gives the two windows no access code. Coefficients are
+# written under the bank rules and read at any time, and the step window is
+# described for reads alone.
+WINDOW_ACCESS = {"COEF": "RW", "STEP": "RO"}
+
+
+def read_access(path):
+    """Access type per register name from the register map of the specification."""
+    if not path.is_file():
+        return {}
+    parts = SPEC_HEADING.split(path.read_text())
+    sections = {title.strip(): (number, body)
+                for number, title, body in zip(parts[1::3], parts[2::3], parts[3::3])}
+    if "Register map" not in sections:
+        return {}
+    chapter = sections["Register map"][0]
+    text = "".join(body for number, body in sections.values() if number.split(".")[0] == chapter)
+    access = dict(SPEC_ROW.findall(text) + SPEC_INLINE.findall(text))
+    counters = SPEC_CODE.findall(sections.get("Event counters", ("", ""))[1])
+    if len(set(counters)) == 1:
+        access["CNT"] = counters[0]
+    return {**access, **WINDOW_ACCESS} if access else {}
+
+
+def access_fields(key, c_header):
+    """Fields as (name, mask) whose bits must all behave as their register's access."""
+    if key in WHOLE_WORDS:
+        return [(key, 0xFFFFFFFF)]
+    entries = REGISTER_FIELDS.get(key, [])
+    if key == "BUILD":
+        entries = [mask_name for mask_name, _ in BUILD_FIELDS]
+    return [(field, mask) for field, mask, _ in header_fields(entries, c_header)[0]]
+
+
+def compare_access(words, accesses, c_header, spec_access):
+    """Each register's swept write effects against its access in the specification."""
+    differences, compared, keys = [], 0, set()
+    for address, swept in sorted(accesses.items()):
+        if address not in words and (swept["stray"] or swept["counter"]):
+            differences.append(f"{address:#05x}: unmapped, but a write clears status or counters")
+        placed = register_at(address, c_header) if address in words else None
+        if placed is None:
+            continue
+        name, key = placed
+        keys.add(key)
+        access = spec_access.get(key)
+        if access is None:
+            differences.append(f"{name}: no access type in the specification")
+            continue
+
+        # whole register
+        found = []
+        counter = 1 << ((address - c_header["VL_ADDR_CNT_BASE"]) // 4) if access == "WC" else 0
+        if access == "RO" and swept["accepted"]:
+            found.append("a write completes without pslverr")
+        if access != "RO" and not swept["accepted"]:
+            found.append("no write completes")
+        if access == "WO" and swept["read"]:
+            found.append(f"reads {swept['read']:#010x}")
+        if access != "W1C" and swept["cleared"]:
+            found.append(f"a write clears status bits {swept['cleared']:#06x}")
+        if swept["stray"]:
+            found.append(f"a write clears status bits {swept['stray']:#06x} not written one")
+        if swept["counter"] != counter:
+            found.append(f"a write clears counters {swept['counter']:#06x}, not {counter:#06x}")
+        if access == "WC" and swept["missed"]:
+            found.append("a completed write does not clear the counter")
+
+        # each field
+        for field, mask in access_fields(key, c_header):
+            compared += 1
+            varied = swept["varied"] & mask
+            if access == "RW" and varied != mask:
+                found.append(f"a write of field {field} leaves bits {mask & ~varied:#010x}")
+            if access != "RW" and varied:
+                found.append(f"a write of field {field} changes bits {varied:#010x}")
+            if access == "W1C" and swept["cleared"] & mask != mask:
+                found.append(f"a one in field {field} does not clear bits "
+                             f"{mask & ~swept['cleared']:#010x}")
+        differences += [f"{name}: {access} in the specification, but {line}" for line in found]
+
+    for key in sorted(set(spec_access) - keys):
+        differences.append(f"{key}: in the specification, not found in the sweep")
+    return differences, compared
+
+
 def compare(verilog, c_header):
     differences = []
     for name, value in sorted(verilog.items()):
@@ -427,6 +540,7 @@ def main():
     parser.add_argument("--verilog", type=Path, default=ROOT / "rtl/include/vl_regmap.vh")
     parser.add_argument("--header", type=Path, default=ROOT / "sw/vl_regs.h")
     parser.add_argument("--unit", type=Path, default=ROOT / "rtl/units/vl_reg.v")
+    parser.add_argument("--spec", type=Path, default=ROOT / "doc/interface.rst")
     parser.add_argument("--bits", type=Path, action="append", required=True,
                         help="log of dv/unit/vl_reg_bits_tb.sv, once per build")
     args = parser.parse_args()
@@ -440,17 +554,25 @@ def main():
     words = read_reset_words(args.unit, args.verilog)
     differences = (compare(verilog, c_header) + field_layout(c_header) +
                    compare_reset_words(words, c_header) + unplaced_fields(c_header))
-    field_count = 0
+    spec_access = read_access(args.spec)
+    if not spec_access:
+        differences.append(f"{args.spec.name}: no register access types found")
+
+    field_count = access_count = 0
     for path in args.bits:
-        bits, parameters, problems = read_bits(path)
+        bits, accesses, parameters, problems = read_bits(path)
         fields, count = compare_fields(bits, parameters, c_header)
-        differences += problems + [f"{path.stem}: {line}" for line in fields]
+        access, checked = [], 0
+        if spec_access:
+            access, checked = compare_access(bits, accesses, c_header, spec_access)
+        differences += problems + [f"{path.stem}: {line}" for line in fields + access]
         field_count += count
+        access_count += checked
     for line in differences:
         print(line)
     compared = len(verilog) + len(RESET_WORDS)
-    print(f"check_header: {compared} values and {field_count} register fields compared, "
-          f"{len(differences)} differences")
+    print(f"check_header: {compared} values, {field_count} register fields and "
+          f"{access_count} field access types compared, {len(differences)} differences")
     return 1 if differences else 0
 
 

@@ -53,8 +53,18 @@ module vl_reg_bits_tb;
 
   // Every input of the unit takes the level, so a read returns every bit that
   // a source can set. The capture data is always valid, because a CAP_DATA
-  // read with the engine idle waits for it.
+  // read with the engine idle waits for it. The coefficients come from a
+  // store that the write port fills, as the actuator banks do, so that a
+  // coefficient read shows what was written.
   logic        level = 1'b0;
+
+  logic        reg_coef_wr_en;
+  logic        reg_coef_wr_bank;
+  logic [ 6:0] reg_coef_wr_index;
+  logic [31:0] reg_coef_wr_data;
+  logic        reg_coef_rd_bank;
+  logic [ 6:0] reg_coef_rd_index;
+  logic [31:0] coef_read;
 
   vl_reg #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -106,13 +116,13 @@ module vl_reg_bits_tb;
       .reg_cmd_swap      (reg_cmd_swap),
       .reg_status_clr    (reg_status_clr),
       .reg_cnt_clr       (reg_cnt_clr),
-      .reg_coef_wr_en    (),
-      .reg_coef_wr_bank  (),
-      .reg_coef_wr_index (),
-      .reg_coef_wr_data  (),
-      .reg_coef_rd_bank  (),
-      .reg_coef_rd_index (),
-      .act_coef_rd_data  ({32{level}}),
+      .reg_coef_wr_en    (reg_coef_wr_en),
+      .reg_coef_wr_bank  (reg_coef_wr_bank),
+      .reg_coef_wr_index (reg_coef_wr_index),
+      .reg_coef_wr_data  (reg_coef_wr_data),
+      .reg_coef_rd_bank  (reg_coef_rd_bank),
+      .reg_coef_rd_index (reg_coef_rd_index),
+      .act_coef_rd_data  (coef_read),
       .reg_cap_rd_en     (),
       .reg_cap_rd_mem    (),
       .reg_cap_rd_index  (),
@@ -152,12 +162,26 @@ module vl_reg_bits_tb;
   );
 
   // ---------------------------------------------------------------------------
+  // Coefficient store
+  // ---------------------------------------------------------------------------
+  bit [31:0] coef_store[256];
+
+  always @(posedge clk) begin
+    if (reg_coef_wr_en) coef_store[{reg_coef_wr_bank, reg_coef_wr_index}] <= reg_coef_wr_data;
+    coef_read <= coef_store[{reg_coef_rd_bank, reg_coef_rd_index}];
+  end
+
+  // ---------------------------------------------------------------------------
   // Command and clear pulses
   // ---------------------------------------------------------------------------
-  logic pulsed;
+  logic        pulsed;
+  logic [13:0] status_cleared;
+  logic [14:0] counter_cleared;
 
   always @(posedge clk) begin
     if (reg_cmd_commit || reg_cmd_swap || (|reg_status_clr) || (|reg_cnt_clr)) pulsed <= 1'b1;
+    if (|reg_status_clr) status_cleared <= status_cleared | reg_status_clr;
+    if (|reg_cnt_clr) counter_cleared <= counter_cleared | reg_cnt_clr;
   end
 
   // ---------------------------------------------------------------------------
@@ -193,9 +217,20 @@ module vl_reg_bits_tb;
   // field that is clamped on write. A bit counts as acting when its write
   // alone gives a command or clear pulse. A word is mapped when any of its
   // transfers completes without pslverr.
+  //
+  // For the access types each word also logs whether a write completed, the
+  // bits whose read changed between the writes of one phase, the status bits
+  // cleared where written one and elsewhere, the counters cleared, and
+  // whether a completed write cleared no counter.
   bit [31:0] read_bits[TB_WORDS];
   bit [31:0] act_bits [TB_WORDS];
   bit        mapped   [TB_WORDS];
+  bit        accepted [TB_WORDS];
+  bit [31:0] varied   [TB_WORDS];
+  bit [31:0] cleared  [TB_WORDS];
+  bit [31:0] stray    [TB_WORDS];
+  bit [14:0] counter  [TB_WORDS];
+  bit        missed   [TB_WORDS];
 
   task automatic sweep();
     bit [31:0] patterns[$];
@@ -210,17 +245,37 @@ module vl_reg_bits_tb;
 
     for (int word = 0; word < TB_WORDS; word++) begin
       bit [11:0] addr = 12'(word * 4);
+      bit [31:0] read_all = '1;
+      bit [31:0] read_any = '0;
       foreach (patterns[index]) begin
+        bit [31:0] written;
+
         @(posedge clk);
-        pulsed <= 1'b0;
+        pulsed          <= 1'b0;
+        status_cleared  <= '0;
+        counter_cleared <= '0;
         transfer(1'b1, addr, patterns[index], rdata, err);
         mapped[word] |= !err;
+        accepted[word] |= !err;
         @(posedge clk);
         if (pulsed && $countones(patterns[index]) == 1) act_bits[word] |= patterns[index];
+
+        // a refused write must clear nothing
+        written = err ? '0 : patterns[index];
+        cleared[word] |= 32'(status_cleared) & written;
+        stray[word] |= 32'(status_cleared) & ~written;
+        counter[word] |= counter_cleared;
+        missed[word] |= !err && (counter_cleared == '0);
+
         transfer(1'b0, addr, '0, rdata, err);
         mapped[word] |= !err;
-        if (!err) read_bits[word] |= rdata;
+        if (!err) begin
+          read_bits[word] |= rdata;
+          read_all &= rdata;
+          read_any |= rdata;
+        end
       end
+      varied[word] |= read_any & ~read_all;
     end
   endtask
 
@@ -245,6 +300,10 @@ module vl_reg_bits_tb;
     for (int word = 0; word < TB_WORDS; word++) begin
       $display("word %03h mapped %0d read %08h act %08h", word * 4, mapped[word], read_bits[word],
                act_bits[word]);
+      $display(
+          "access %03h accepted %0d varied %08h cleared %08h stray %08h counter %04h missed %0d",
+          word * 4, accepted[word], varied[word], cleared[word], stray[word], counter[word],
+          missed[word]);
     end
     $display("sweep done, %0d words", TB_WORDS);
     $finish;
