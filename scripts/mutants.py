@@ -5,8 +5,9 @@
 """Draw one-line faults into the mutant table, or run the table.
 
 draw: picks lines of the named units with shuf (fixed random source), half in
-control logic and half in datapath logic, and one fault per line from a fixed
-list of operators. Rows are only ever appended.
+control logic and half in datapath logic, the odd row going to control, and one
+fault per line from a fixed list of operators. --kind draws every row from one
+kind, to even out the table. Rows are only ever appended.
 
 run: applies each row to a copy of the tree and runs the row's test there. A
 row is killed when that test fails, including by the testbench's cycle
@@ -26,6 +27,7 @@ import sys
 
 TABLE = "dv/mutants.tsv"
 DISPOSITIONS = "dv/mutants_disposition.tsv"
+DESIGN_LISTS = ("rtl/vl_top.f", "rtl/vl_models.f")
 HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy "
           "of the tree, never to the product.\n"
           "# id\tfile\tline\tkind\ttest\told\tnew\n")
@@ -142,8 +144,14 @@ def draw(arguments):
         lines = [line for line in candidate_lines(path) if (path, str(line[0])) not in taken]
         control = [line for line in lines if line[1] == "control"]
         data = [line for line in lines if line[1] == "data"]
-        picked = shuf_pick(control, (count + 1) // 2, arguments.seed)
-        picked += shuf_pick(data, count // 2, arguments.seed + 1)
+        if arguments.kind == "control":
+            control_count, data_count = count, 0
+        elif arguments.kind == "data":
+            control_count, data_count = 0, count
+        else:
+            control_count, data_count = (count + 1) // 2, count // 2
+        picked = shuf_pick(control, control_count, arguments.seed)
+        picked += shuf_pick(data, data_count, arguments.seed + 1)
         for number, kind, text in picked:
             added.append((f"M{next_id:02d}", path, str(number), kind, test,
                           text.strip(), mutate(text).strip()))
@@ -187,9 +195,9 @@ def run_row(row, arguments):
         # a unit testbench runs through its own make target
         command = ["make", "--no-print-directory", "test-unit",
                    "UNIT_TESTS=" + row["test"][len("unit:"):],
-                   "BUILD=" + os.path.join(root, "run")]
+                   "BUILD=run"]
     else:
-        command = arguments.runner + ["--only", row["test"], "--out", os.path.join(root, "run")]
+        command = arguments.runner + ["--only", row["test"], "--out", "run"]
     result = subprocess.run(command, cwd=root, capture_output=True, text=True)
     log = result.stdout + result.stderr
     open(os.path.join(root, "run.log"), "w").write(log)
@@ -232,6 +240,16 @@ def run(arguments):
     return 0 if failed == 0 else 1
 
 
+def design_files():
+    files = []
+    for listing in DESIGN_LISTS:
+        for line in open(listing):
+            line = line.strip()
+            if line and not line.startswith(("+", "-", "//", "#")):
+                files.append(line)
+    return files
+
+
 def prove(arguments):
     """Prove each row marked equivalent with eqy, the original unit as gold."""
     rows = {row["id"]: row for row in read_table()}
@@ -254,11 +272,19 @@ def prove(arguments):
             continue
         shutil.move(os.path.join(root, row["file"]), os.path.join(root, "gate.v"))
         include = os.path.abspath("rtl/include")
-        # an out-of-range select is a fault to compare, not a reason to stop
+        # the unit's submodules are read unchanged on both sides, as black boxes
+        others = [path for path in design_files() if path != row["file"]]
+        boxes = sorted({name for path in others
+                        for name in re.findall(r"^module\s+(\w+)", open(path).read(), re.M)})
+        others = " ".join(os.path.abspath(path) for path in others)
+        others += "".join(f" --blackboxed-module {name}" for name in boxes)
+        # An out-of-range select is a fault to compare, not a reason to stop.
+        # Nets without loads, such as a loop index after its loop, are purged,
+        # because they drive nothing and would only clash by name.
         sections = []
         for side in ("gold", "gate"):
-            sections.append(f"[{side}]\nread_slang -Wno-error=range-oob -Wno-error=index-oob -I {include} {side}.v --top {module}\n"
-                            f"prep -top {module}\n")
+            sections.append(f"[{side}]\nread_slang -Wno-error=range-oob -Wno-error=index-oob -I {include} {side}.v {others} --top {module}\n"
+                            f"prep -top {module}\nopt_clean -purge\n")
         sections.append("[strategy simple]\nuse sat\ndepth 5\n")
         open(os.path.join(root, "job.eqy"), "w").write("\n".join(sections))
         result = subprocess.run(["eqy", "-j", str(arguments.jobs), "-f", "job.eqy"],
@@ -281,6 +307,8 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=2026)
     draw_parser.add_argument("--unit", action="append", required=True,
                              help="FILE:COUNT:TEST")
+    draw_parser.add_argument("--kind", choices=("control", "data"),
+                             help="draw every row of this kind, to even out the table")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--out", required=True)
     run_parser.add_argument("--only", nargs="*")
