@@ -17,16 +17,18 @@ The findings of the first review are listed below.
 ======  ============================================  =========  ==============================================  ==========================================
 ID      Failing case                                  Severity   Fix                                             Test or run
 ======  ============================================  =========  ==============================================  ==========================================
-DR-01   A Gram matrix of order-7 terms over four      high       Equilibrate to a unit diagonal and floor        ``adapt_step`` at default drive, at low
-        taps has a condition number near 1e6 to 1e8,             lambda at 2^-9 (interface specification,        drive and on a near-singular Gram matrix
-        so a 24-bit solve misses -50 dB                          section 7.4). The refinement step was removed   (``adapt_step_sing``), figures in the
-                                                                 because it gained nothing (T3-3)                README
+DR-01   A Gram matrix of order-7 terms over four      high       Equilibrate to a unit diagonal and floor        ``adapt_step`` at default drive,
+        taps has a condition number near 1e6 to 1e8,             lambda at 2^-9 (interface specification,        ``adapt_step_low`` at low drive and
+        so a 24-bit solve misses -50 dB                          section 7.4). The refinement step was removed   ``adapt_step_sing`` on a near-singular
+                                                                 because it gained nothing (T3-3)                Gram matrix, figures in the README
 DR-02   The coarse lag window starts at the ``u``     high       Start the feedback capture at the actuator      every ``adapt_`` test: plant latency 117.7
         capture while the actuator alone takes over              latency plus a programmable plant delay and     samples, raw feedback compared with the
         45 cycles, so every capture is rejected                  search 64 lags around it (section 7.1)          ADC port, ``ADP_DELAY`` within 0.04 sample
-DR-03   A trial that makes the ADC clip is never      high       A rejected capture during a trial is a failed   ``adapt_clip``
-        evaluated and stays in service                           evaluation, rolled back with both reasons
-                                                                 (section 7.5)
+DR-03   A trial that makes the ADC clip is never      high       A rejected capture during a trial is a failed   ``adapt_clip`` (clipped captures of the
+        evaluated and stays in service                           evaluation, rolled back with both reasons.      committed set beyond the limit, then a
+                                                                 Rejections beyond ``REJECT_LIMIT`` set          clipped evaluation capture)
+                                                                 ``REJ_LIMIT`` and can raise the interrupt
+                                                                 (sections 7.5 and 10)
 DR-04   Adaptation in DPD bypass accepts every trial  high       Bypass is a mode change that abandons the       ``adapt_mode``, ``bypass``
         and grows the set without bound                          iteration, and a capture holding a bypassed
                                                                  sample is rejected (section 7.6)
@@ -44,8 +46,9 @@ DR-07   Captures six frames apart straddle a          high       Judge each cand
         committed                                                normalized errors (section 7.5)                 the pair holds it)
 DR-08   Registers and pulse apply one frame apart,    medium     Two-phase commit: synthesize from the shadow    ``fsc_retune`` (a retune mid-capture and
         so a retuned carrier's noise lands at its                values, then apply registers and swap in one    mid-frame, out-of-band noise before and
-        old frequency for a frame                                frame-start cycle, and skip the straddling      after), ``commit``, ``recommit``
-                                                                 frame (sections 5.3 and 5.6)
+        old frequency for a frame                                frame-start cycle, and skip the straddling      after), ``commit`` (refused shadow
+                                                                 frame. Shadow writes are refused while the      writes), ``recommit``, ``make formal``
+                                                                 commit is pending (sections 5.3 and 5.6)        (``reg_shadow_refused``)
 DR-09   Underflow inside a capture lowers the error   medium     Reject a capture that holds an underflow, and   ``adapt_uflow``, ``underflow``
         power, so a worse trial is accepted                      compare ``E*P`` products (sections 7.1 and
                                                                  7.5)
@@ -63,7 +66,10 @@ DR-13   A counter clear in the same cycle as an       low        The increment s
                                                                                                                  at a counter width of 4)
 DR-14   Target measurements need millions of cycles,  low        ``make test`` runs shortened tests, and a       ``make targets`` (``adapt_target``,
         too long for CI                                          separate target runs the full measurements      ``iter_cycles``, ``adapt_fresh_full``,
-                                                                                                                 ``fsc_papr_long``)
+                                                                                                                 ``fsc_papr_long`` and six more).
+                                                                                                                 ``fsc_papr_long`` to ``fsc_papr_long3``
+                                                                                                                 and ``iter_cycles_passes`` fail and are
+                                                                                                                 known failures (R4-9, R4-11)
 ======  ============================================  =========  ==============================================  ==========================================
 
 2. Second review
@@ -119,13 +125,12 @@ T3-1    Ordinary traffic varies its capture power by  high       Repeat a pair o
         guard repeats most pairs and the loop cannot             bounded between P and P^K (section 7.5). The    both CFR passes, plant 1 dB compressed),
         converge on real traffic                                 rule never accepts a set whose error at equal   ``adapt_power``, and every judgement of
                                                                  drive exceeds the margin                        every test checked against the model
-T3-2    Stages hold a 16x16 product with its          medium     Product, rounding and saturation in separate    every bit-exact test, ``make synth`` (its
-        rounding add and saturation (basis power                 stages, exponent increments prepared a stage    clock miss on wire load is a known issue)
+T3-2    Stages hold a 16x16 product with its          medium     Product, rounding and saturation in separate    every bit-exact test, ``make synth`` (slow
+        rounding add and saturation (basis power                 stages, exponent increments prepared a stage    corner met after R5-1 and R5-10)
         chain), a significand product with                       early, three-operand sums split (section 1).
-        normalization and rounding (floating-point
+        normalization and rounding (floating-point               The actuator keeps its latency of 80
         multiply), and three-operand sums in the
         Newton engine
-                                                                 The actuator keeps its latency of 80
 T3-3    The solve's refinement step formed its        low        Remove the step and its sequencing (section     ``adapt_step`` at default drive, at low
         residual from the same binary32 matrix, so               7.4)                                            drive and on a near-singular Gram matrix
         it cost cycles and logic for no accuracy
@@ -184,22 +189,31 @@ R4-7    A single frame's noise estimate scatters by   medium     Raise and lower
 R4-8    A raise held the weights, so half the         medium     The weights step at every update                ``fsc_retune`` (-61.4 and -62.3 dBc),
         updates did no sharing, and ``fsc_retune``                                                               ``fsc_share``
         read -59.8 dBc outside the carriers
-R4-9    The class-0 prototype falls only 13 dB at     medium     Kaiser window of beta 3.5 for class 0 (about    ``fsc_papr_mix``, ``fsc_papr_long`` to
-        its band edge, so a 4.8 Msym/s carrier puts              23 dB at the edge). No 255-tap prototype        ``fsc_papr_long3`` (known failures)
-        -44.7 dBc of CFR noise outside the carriers              reaches -60 dBc there, so the miss stays
-                                                                 listed
+R4-9    The class-0 prototype falls only 13 dB at     medium     Kaiser window of beta 3.5 for class 0 (about    ``fsc_papr_mix`` (-51.0 dBc) and
+        its band edge, so a 4.8 Msym/s carrier puts              23 dB at the edge). No 255-tap prototype        ``fsc_papr_long`` to ``fsc_papr_long3``
+        -44.7 dBc of CFR noise outside the carriers              reaches -60 dBc there, so the target stays      (-52.9 to -53.1 dBc, PAPR 7.01 to 7.02 dB)
+                                                                 missed                                          miss the -60 dBc and 7.0 dB targets and
+                                                                                                                 are known failures
 R4-10   A step of 0.5 left the weakly excited         medium     ``MU`` resets to 1.0 (section 8.1). The         ``adapt_fresh_full``,
         high-order directions short, so the window               remaining scatter of about 1.4 dB between       ``adapt_fresh_full2``,
         right after a 0.5 dB drift read -44.7 dBc                windows belongs to the measurement              ``adapt_fresh_long`` (-45.34 dBc at the
                                                                                                                  drift)
 R4-11   Four-pass captures and a rollback took        high       After a rollback the kept step is written       ``iter_cycles``, ``iter_cycles_short``,
-        276,348 cycles between ``ITER`` advances                 again with the new ``h``, without a capture or  ``iter_cycles_passes``, ``vl_nwt_tb``
-                                                                 solve (section 7.5)                             (``kept_step``)
-R4-12   The iteration time left out the wait for a    low        Measured between successive ``ITER`` advances,  ``iter_cycles``, ``iter_cycles_short``
-        capture slot                                             waits included, and failed past 250,000
-R4-13   No test reached a capture rejected for a      medium     Test added. Bypass set inside a capture         ``adapt_bypass``, ``make coverage``
-        DPD-bypassed sample (DR-04)                              rejects it. Clearing bypass just before a
-                                                                 frame start never put a bypassed sample into a
+        276,348 cycles between ``ITER`` advances                 again with the new ``h``, without a capture or  ``vl_nwt_tb`` (``kept_step``).
+                                                                 solve (section 7.5)                             ``iter_cycles_passes`` is a known failure,
+                                                                                                                 because 2 of 26 reference captures end
+                                                                                                                 after one pass, though every interval
+                                                                                                                 stayed within 243,602 cycles. A rejected
+                                                                                                                 capture or a repeated pair can still take
+                                                                                                                 an iteration past 250,000 (262,165 seen)
+R4-12   The iteration time left out the wait for a    low        Measured between successive ``ITER`` advances,  ``iter_cycles``, ``iter_cycles_short``.
+        capture slot                                             waits included, and failed past 250,000         The first advance after ``ADAPT_EN`` is
+                                                                                                                 recorded but not judged, and with
+                                                                                                                 four-pass captures it misses the target
+                                                                                                                 (295,968 cycles)
+R4-13   No test reached a capture rejected for a      medium     Test added. Bypass set inside a capture         ``adapt_bypass``, ``make coverage``. No
+        DPD-bypassed sample (DR-04)                              rejects it. Clearing bypass just before a       test reaches the retry after such a
+                                                                 frame start never put a bypassed sample into a  rejection
                                                                  capture, because the sequencer takes a later
                                                                  frame start
 R4-14   The precision of the coarse correlation       low        None. The joint fit removes the residual        ``adapt_passes`` (seed 188, near-tied lags
@@ -228,17 +242,17 @@ R4-18   The reciprocal square root of the fair-share  medium     Met by the buil
 5. Release review
 =================
 
-A reading of the synthesis and equivalence reports, a trial of the README on
-a clean clone, a long mixed run and a reading of the fair-share timing found
-the cases below. Only R5-11 changes the behaviour at the ports, by stating
-the edge at which the fair-share settings are taken.
+A reading of the synthesis, layout and equivalence reports, a trial of the
+README on a clean clone, a long mixed run and a reading of the fair-share
+timing found the cases below. Only R5-11 changes the behaviour at the ports,
+by stating the edge at which the fair-share settings are taken.
 
 ======  ============================================  =========  ==============================================  ==========================================
 ID      Failing case                                  Severity   Fix                                             Test or run
 ======  ============================================  =========  ==============================================  ==========================================
-R5-1    Synthesis sized the single-stage 16x16        high       The top is built for 1,750 ps under a fan-out   ``make synth`` (+102.6 ps), ``make gls``,
-        products to its own estimate of the layout,              limit of 16, while every report and the         ``make xstart``
-        which counts on repair buffers, so the slack             verdict stay timed at the 2,083 ps clock
+R5-1    Synthesis sized the single-stage 16x16        high       The top is built for 1,750 ps under a fan-out   ``make synth`` (+102.6 ps, +93.3 ps
+        products to its own estimate of the layout,              limit of 16, while every report and the         after R5-10, +76.3 ps on the release
+        which counts on repair buffers, so the slack             verdict stay timed at the 2,083 ps clock        RTL), ``make gls``, ``make xstart``
         before repair missed by up to 284 ps (R4-18)
 R5-2    The fair-share measurement's step bit drove   medium     Each channel registers its own enables and      ``make synth``, ``vl_fsc_meas_tb``,
         the comb enables and history selects of all              one-hot selects, decoded a cycle early from     ``fsc_share``, ``fsc_enable``,
@@ -287,13 +301,17 @@ R5-14   The header check compared addresses and       low        A sweep of the 
         reset words only, so a wrong field mask or               gives the bits each word stores, returns or     header with one mask or one shift
         shift in the C header passed                             acts on, and every field is compared            changed, run by hand
 R5-15   CI took 2,255 s on eight cores and would      medium     Verilator functions split at 1,000              ``.ci/run`` on two cores (4,631 s) and
-        pass two hours on two: each Verilator build              statements and compiled at -O1, no zero-delay   on six (1,854 s), 815 passed, 0 failed
-        spent about 1,100 CPU seconds compiling, the             scheduling, both simulators in one job pool
+        pass two hours on two: each Verilator build              statements and compiled at -O1, no zero-delay   on six (1,854 s), 815 passed, 0 failed,
+        spent about 1,100 CPU seconds compiling, the             scheduling, both simulators in one job pool     known failures counted apart
         checker delay lines cost Verilator a copy of             ordered by recorded CPU seconds, mutants run
         every stage per edge, and mutants ran one at             side by side, checker delay lines kept in
         a time                                                   rings, traces unchanged
-R5-16   The layout of ``vl_fsc`` on the current RTL   medium     None yet. The frequency word must be            ``make pnr PNR_RUNS=vl_fsc-default``
-        misses WC setup by 17.0 ps from the                      registered inside ``vl_fsc_synth``, and the     (-17.0 ps)
-        ``reg_act_freq`` input to the synthesis NCO              miss is listed as a known issue
-        phase register
+R5-16   The layout of ``vl_fsc`` missed WC setup by   medium     The frequencies and classes are taken into      ``make pnr`` (WC setup +28.0 ps),
+        17.0 ps from the ``reg_act_freq`` input                  flops (``fsc_freq_q``, ``fsc_class_q``) at the  ``commit``, ``recommit``, ``cfr8``,
+        through the commit or update select and the              start of each synthesis job, so the NCO adds    ``fsc_retune``, ``fsc_update_once``,
+        carrier select of the synthesis NCO to its               and the prototype select start from flops. The  ``fsc_car2``, ``reset_synth``,
+        phase register                                           rules of section 5.3 keep the set given         ``make formal`` (``fsc_commit_swap``)
+        (``make pnr PNR_RUNS=vl_fsc-default``)                   constant through a job, so no tap changes, and
+                                                                 the assertion ``a_syn_set_stable`` of
+                                                                 ``vl_fsc_chk`` checks that
 ======  ============================================  =========  ==============================================  ==========================================

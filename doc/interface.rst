@@ -316,10 +316,11 @@ with ``sinc(x) = sin(pi*x)/(pi*x)``, ``sinc(0) = 1``, ``n_k`` = 0, 4, 12 and
 ``n_k/800`` of the sample rate lies 2.4 MHz below half the symbol rate, so
 the transition band of a 255-tap pulse ends inside the occupied band
 (``R_k*(1+0.1)/2``) and the cancellation noise stays inside the carrier. The
-class-0 prototype is the window alone. A 255-tap pulse cannot fall by more
-than about 23 dB at the 2.64 MHz band edge of a 4.8 Msym/s carrier, and
-``beta_0`` = 3.5 comes closest. The bank is valid when at least one carrier
-is enabled.
+class-0 prototype is the window alone. Computed from the spectra of
+255-point Kaiser windows, ``beta_0`` = 3.5 keeps the highest response past
+the 2.64 MHz band edge of a 4.8 Msym/s carrier lowest, about 23 dB below the
+mean in the band, so some class-0 cancellation noise leaves the carrier. The
+bank is valid when at least one carrier is enabled.
 
 5.3 Commit
 ----------
@@ -342,7 +343,8 @@ While ``COMMIT_PEND`` is set, a write to a shadow carrier register or to
 A commit takes priority over a weight update. A commit requested while an
 update is being synthesized waits for that synthesis to end and then
 overwrites the idle bank. An update not yet applied when a commit is
-requested is discarded.
+requested is discarded, and so is one that would apply at the edge where the
+``CMD.COMMIT`` write completes.
 
 5.4 Share measurement
 ---------------------
@@ -381,11 +383,12 @@ and combs start from. The results are ``A_x[c]`` and ``A_r[c]``.
 
 The decimating filter weights the band centre more than a matched filter
 does. The clipping noise sits nearer the centre of a carrier than its signal,
-so the raw ratio reads high, by up to 2.5 dB. The noise
-is therefore scaled by a constant ``Kc[k]`` per class, computed by the table
-generator from the prototype spectrum, the raised-cosine signal spectrum
-(roll-off 0.1) and the filter response, so that the corrected ratio equals the
-matched-filter EVM for those spectra. The constants are listed below.
+so the raw ratio reads high, by 0.7 dB (class 3) to 2.4 dB (class 1), the
+inverse of the constants below. The noise is therefore scaled by a constant
+``Kc[k]`` per class, computed by the table generator from the prototype
+spectrum, the raised-cosine signal spectrum (roll-off 0.1) and the filter
+response, so that the corrected ratio equals the matched-filter EVM for those
+spectra. The constants are listed below.
 
 =====  =============  ===========
 Class  ``Kc[k]``      binary32
@@ -438,9 +441,10 @@ live. When no carrier is live, nothing else happens. Otherwise, with
 ``RAISE`` and ``LOWER`` are fractions of the allowance, that is of the
 squared budget. The reset values 0xCB59 and 0x8FF6 put the raise level
 1 dB and the lower level 2.5 dB below the budget, in EVM. The noise of one
-frame scatters by several dB from frame to frame, because the CFR removes
-few peaks in a frame and all carriers see the same peaks, so a single frame
-is a poor estimate of the EVM that a matched filter measures. The window
+frame scatters by several dB from frame to frame (design review, section 4,
+R4-7), because the CFR removes few peaks in a frame and all carriers see the
+same peaks, so a single frame is a poor estimate of the EVM that a matched
+filter measures. The window
 averages the powers of four frames, which brings the two levels close to
 the budget. It lags the threshold by up to three updates, so the frame
 itself must also be over the raise level (or at the lower level) to stop a
@@ -454,7 +458,7 @@ offset that reset clears and a commit keeps. The raise test uses the
 together at edge ``F'`` and serve the whole evaluation and decision of
 frame ``F``. A write that completes at ``F'`` or later, including one inside
 the evaluation, is first seen by the decision on the next frame. When a live
-carrier is over its raise level and ``THRESH + O + THR_STEP <= THR_MAX``, the
+carrier is over its raise level and ``T + THR_STEP <= THR_MAX``, the
 update raises the threshold,
 ``O = O + THR_STEP``, and sets ``STATUS.THR_RAISED``. Otherwise, when
 ``O > 0`` and every live carrier has margin, it lowers the threshold,
@@ -469,7 +473,13 @@ normalization, because a weight at zero could no longer be moved by a
 multiplicative step.
 
 ``SHARE`` and ``STATUS.SILENT`` change at the decision edge, and
-``STATUS.THR_RAISED`` is set within four edges after it. Each used frame updates ``SHARE`` of every carrier: the measured share
+``STATUS.THR_RAISED`` is set within four edges after it. A ``CMD.COMMIT``
+write that completes two or three edges after the decision edge discards the
+raise before it reaches ``THR_RAISED``, and one that completes one edge after
+it leaves the frame unused (section 5.6). A later one discards the update but
+leaves ``THR_RAISED`` set.
+
+Each used frame updates ``SHARE`` of every carrier: the measured share
 ``N_c / SN`` and the estimated EVM ``sqrt(N_c / S_c)``, both Q0.16 truncated
 and saturated at 0xFFFF, and both zero for a carrier that is not live. They
 are computed with the reciprocal and reciprocal square root of section 7.4
@@ -640,7 +650,7 @@ repeat until the delay settles.
 #. Delay step. The sums fit ``y[n] = G*u[n] + H*du[n] + K*g[n]`` by least
    squares, and the step is ``-Re(H/G)`` samples. The regressor ``g`` takes
    up the third-order compression and AM/PM of the amplifier, which would
-   otherwise pull the delay of a narrow carrier by up to a sample. Because
+   otherwise pull the fitted delay of a narrow carrier. Because
    ``G`` is fitted jointly, it cannot absorb the carrier-phase part of the
    delay of an off-centre carrier. The step in units of 1/256 sample is
    ``t = -256 * Re(n * conj(m)) / |m|^2``, rounded to the nearest integer
@@ -683,8 +693,10 @@ Sum     Definition
 ``v3``  ``sum conj(g[n]) * y[n]``
 ======  ==========================
 
-The final ``y`` stays in the aligned memory and ``gi`` in ``ADP_GINV``. A
-capture is rejected (GAIN) after the last pass when ``|G|`` is out of range.
+The final ``y`` stays in the aligned memory. A capture is rejected (GAIN)
+after the last pass when ``|G|`` is out of range. An accepted capture reports
+``gi`` in ``ADP_GINV`` and ``d`` in ``ADP_DELAY``, and a rejected one leaves
+both registers as they were.
 
 7.3 Error and powers
 --------------------
@@ -733,9 +745,10 @@ after a rollback (section 7.5). Such a write uses the step window as it
 stands and the committed set. The reset ``MU`` of 1.0 takes the whole step,
 because a half step leaves the weakly excited high-order directions short of
 their solution after eight iterations, and those directions decide the error
-once the amplifier is driven harder. The candidate is written into a bank that
-holds neither the committed set nor a trial, which clears that bank's
-host-loaded flag. A failed solve writes nothing.
+once the amplifier is driven harder (design review, section 4, R4-10). The
+candidate is written into a bank that holds neither the committed set nor a
+trial, which clears that bank's host-loaded flag. A failed solve writes
+nothing.
 
 7.5 Iteration, evaluation and rollback
 --------------------------------------
@@ -770,8 +783,8 @@ and at most as ``P^K`` (distortion of order ``K``). The rule takes the slowest
 growth when the trial saw more drive than the reference and the steepest when
 it saw less, so an accepted trial never has more than ``1 + MARGIN/65536``
 times the reference error power at equal drive, while the few percent of
-power that ordinary traffic varies between two captures is judged instead of
-repeated.
+power that ordinary traffic varies between two captures (design review,
+section 3, T3-1) is judged instead of repeated.
 
 An accepted trial becomes the committed set, ``h`` returns to 0, and its
 evaluation capture supplies the next Newton step. A rollback restores the
@@ -779,15 +792,20 @@ committed set at a sample boundary and increments ``h``. With ``ADAPT_CONT``
 set, the iteration after a rollback keeps the step of the rolled back trial:
 steps 1 and 2 are replaced by a new candidate written from the step window
 with the new ``h`` (section 7.4), shown as state 6, and the iteration goes on
-at step 3. This keeps a rollback from costing a capture and a Gram build, so
-that at frames of up to 32,768 slots an iteration stays within 250,000 cycles
-even when every capture takes four interpolation passes. Every other start of an iteration (after an accepted
-trial, a failed solve, a ``STEP_ONLY`` step, or a stop) solves a new step.
-With ``ADAPT_CONT`` clear, the engine stops after one iteration and stays
-idle until ``ADAPT_EN`` is cleared and set again. With ``STEP_ONLY`` set, an
-iteration ends after step 2: the candidate stays in the free bank, no
-evaluation pair is run, and the capture memories still hold the capture the
-step was solved from, so the step can be checked against a reference.
+at step 3. This keeps a rollback from costing a capture and a Gram build.
+``iter_cycles`` and ``iter_cycles_passes`` judge the interval between
+successive ``ITER`` advances against 250,000 cycles at frames of 32,768
+slots, the second with four interpolation passes on nearly every capture
+(test plan, section 4.1). The first iteration after ``ADAPT_EN`` is set adds
+a Gram capture, and a rejected capture or a repeated pair adds a capture, so
+those iterations can take longer. Every other start of an iteration (after
+an accepted trial, a failed solve, a ``STEP_ONLY`` step, or a stop) solves a
+new step. With ``ADAPT_CONT`` clear, the engine stops after one iteration
+and stays idle until ``ADAPT_EN`` is cleared and set again. With
+``STEP_ONLY`` set, an iteration ends after step 2: the candidate stays in the
+free bank, no evaluation pair is run, and the capture memories still hold the
+capture the step was solved from, so the step can be checked against a
+reference.
 
 The engine state reads in ``STATE.ENGINE`` as 0 idle, 1 waiting for a
 capture slot, 2 capturing, 3 aligning, 4 building the Gram matrix, 5 solving,
@@ -825,8 +843,8 @@ accept or rollback, then trial swap, then host swap.
 
 Registers are 32 bits wide. The tables give the byte address, the access
 (RW read-write, RO read-only, WO write-only reading zero, W1C write one to
-clear, RC clear on write) and the reset value. Unused bits read as zero and
-ignore writes.
+clear, WC cleared by any write) and the reset value. Unused bits read as zero
+and ignore writes.
 
 8.1 Global registers
 --------------------
@@ -876,11 +894,12 @@ Addr     Name          Access  Reset         Fields
 0x058    ADP_EREF      RO      0             reference error power ``E_r``, binary32
 0x05C    ADP_ETRIAL    RO      0             trial error power ``E_t``, binary32
 0x060    ADP_GINV      RO      0             [15:0] ``gi`` real, [31:16] ``gi``
-                                             imaginary, Q2.14, of the last capture
+                                             imaginary, Q2.14, of the last accepted
+                                             capture
 0x064    ADP_PREF      RO      0             reference input power ``P_r``, binary32
 0x068    ADP_PTRIAL    RO      0             trial input power ``P_t``, binary32
-0x06C    ADP_DELAY     RO      0             [15:0] delay ``d`` of the last capture,
-                                             signed Q8.8
+0x06C    ADP_DELAY     RO      0             [15:0] delay ``d`` of the last accepted
+                                             capture, signed Q8.8
 =======  ============  ======  ============  =========================================
 
 ``STATE.UPDATE_PEND`` is set from the decision of a weight update until the
@@ -898,13 +917,13 @@ default build. The iteration count of ``ADP_STAT`` stops at 255.
 Each counter holds a count in [30:0] and a sticky overflow bit in [31]. A
 counter that is at 0x7FFFFFFF stays there on an increment and sets its
 overflow bit and ``STATUS.CNT_OVF``. Any write to a counter, whatever its
-strobes, clears it and its overflow bit (RC). A write that completes in the same cycle as an increment
-leaves the count at 1, so no event is lost. An event reaches its counter and
-its STATUS bit within 300 cycles of the edge that samples its slot at the
-end of the pipeline stage where it is found (the input register for an
-underflow, the peak decision for an unserved peak, the limiter for a clip).
-A read therefore gives an exact count once the counted events have stopped
-for 800 cycles. The counters are listed below.
+strobes, clears it and its overflow bit (WC). A write that completes in the
+same cycle as an increment leaves the count at 1, so no event is lost. An
+event reaches its counter and its STATUS bit within 300 cycles of the edge
+that samples its slot at the end of the pipeline stage where it is found (the
+input register for an underflow, the peak decision for an unserved peak, the
+limiter for a clip). A read therefore gives an exact count once the counted
+events have stopped for 800 cycles. The counters are listed below.
 
 =======  =============  =================================================
 Addr     Name           Counts
@@ -1018,8 +1037,10 @@ CMD.COMMIT judged in the cycle of a trial swap     the swap is not made, no tria
 ========================
 
 ``STATUS`` holds sticky bits set by hardware events and cleared by writing
-one. ``irq`` is high while any bit of ``STATUS & IRQ_EN`` is set. The bits are
-listed below.
+one. ``irq`` is high while any bit of ``STATUS & IRQ_EN`` is set. It
+follows ``STATUS`` at the same edge and ``IRQ_EN`` one edge later, so a
+write of ``IRQ_EN`` acts on ``irq`` at the edge after the one that completes
+it. The bits are listed below.
 
 ===  ============  ==============================================
 Bit  Name          Set by

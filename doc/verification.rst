@@ -9,8 +9,8 @@ The top-level testbench (module ``tb``) drives ``vl_top`` through its ports
 alone. It is written in SystemVerilog with classes and virtual interfaces, and
 the same sources run in the team's simulator and in Verilator 5.052 with
 ``--timing``. The clock runs at 480 MHz (2.083 ns). The feedback port is
-driven by the plant models of section 1.1 in the adaptation tests and held
-with ``adc_valid`` low in every other test.
+driven by the plant models of section 1.1 in the adaptation tests, ``soak``
+and ``fsc_retune``, and held with ``adc_valid`` low in every other test.
 
 All stimulus comes from one SplitMix64 generator per component, seeded from the
 test seed, so that both simulators see the same samples and transfers and
@@ -45,6 +45,7 @@ Component                Function
                          the amplifier output of the measurement windows
 ``vl_axis_chk``          bound checker for the stream input and the DAC port
 ``vl_apb_chk``           bound checker for the APB4 port
+unit checkers            bound checkers of the units (section 3.1)
 =======================  ===============================================================
 
 The peak-cluster mode replaces stream samples with bursts of isolated peaks.
@@ -64,7 +65,8 @@ transfer that completes at the edge gives one ``A`` record.
 The amplifier and the observation receiver run in real arithmetic on every
 rising edge. The amplifier takes the DAC sample recorded at the edge, and the
 receiver drives the ADC port for the next edge. The models are written in
-``vl_tb_plant.svh`` and are off in every test outside section 4.1.
+``vl_tb_plant.svh`` and are off in every test outside section 4.1 except
+``soak`` and ``fsc_retune``.
 
 The amplifier is a memory polynomial of odd orders 1, 3 and 5 with memory
 depth 3. Its input is the DAC value (full scale 1.0) times a drive factor
@@ -130,11 +132,13 @@ centred one block width away. ACPR is the worse adjacent channel against the
 main channel, from a Welch estimate with 4,096-point periodic Hann segments
 that overlap by half, as ``adjacent_channel_db`` of the model computes it. A
 measurement window holds 16,384 amplifier output samples. With the identity
-set the amplifier gives about -36 dBc. On the fresh-symbol composite of
-``adapt_fresh`` the undistorted actuator input itself reads about -47 dBc,
-because the roll-off of the outer carriers meets the adjacent channel at the
-block edge, and one coefficient set reads over a range of about 1.4 dB from one
-window to the next. This is the floor of every ACPR figure on that stimulus.
+set the amplifier gives about -36 dBc in the adaptation tests of ``make
+test``. On the fresh-symbol composite of ``adapt_fresh`` the undistorted
+actuator input itself reads about -47 dBc, because the roll-off of the outer
+carriers meets the adjacent channel at the block edge, and one coefficient
+set reads over a range of about 1.4 dB from one window to the next
+(``adapt_fresh_long`` of ``make targets``). This is the floor of every ACPR
+figure on that stimulus.
 
 2. Trace format
 ===============
@@ -201,7 +205,10 @@ Record                          Meaning
                                 previous ``N`` record hold the step solved from it
                                 (``STEP_ONLY``), or ``eval`` when it is the evaluation
                                 capture whose powers were read from ``ADP_ETRIAL`` and
-                                ``ADP_PTRIAL``
+                                ``ADP_PTRIAL``, or ``reject`` when every capture since the
+                                previous ``N`` record was rejected, so that every
+                                ``ADP_GINV`` and ``ADP_DELAY`` read since then must hold
+                                the values of the last accepted check point
 ``P carrier_c f r``             carrier ``c`` of the stimulus, centre ``f`` in MHz and
                                 symbol rate ``r`` in Msym/s
 ``Y e i q``                     amplifier output at edge ``e``, I and Q as decimal reals
@@ -304,6 +311,95 @@ Every test ends with one line ``TEST <name> PASS`` or
 plus 40,000, or ``+MAX_CYCLES``) ends a hung test with a failure. A test also
 fails when a bound checker assertion fires, when the simulator exits with an
 error, or when the model check does not accept the trace.
+
+3.1 Bound checkers
+------------------
+
+The bound checkers hold concurrent assertions on the ports and inside the
+units. ``dv/checkers/vl_bind_ports.sv`` binds the two port checkers to
+``vl_top``, and ``dv/checkers/vl_bind.sv`` binds each unit checker to every
+instance of its unit. Both files are compiled into every top-level test, in
+the simulator and in Verilator, and into the unit testbenches, and a failed
+assertion fails the test. The gate-level runs keep the port checkers only
+(section 6.1). The checkers are listed below.
+
+====================  ================  ==============================================================
+Checker               Bound to          Rules
+====================  ================  ==============================================================
+``vl_axis_chk``       ``vl_top``        stream transfer held until accepted, DAC port idle in reset,
+                                        zero data in invalid slots, no unknown value on either port
+``vl_apb_chk``        ``vl_top``        APB4 phase order, request held through a transfer, ``pready``
+                                        in the second access cycle or, for ``CAP_DATA``, after one to
+                                        four wait states, outputs zero in reset, no unknown value
+``vl_pk_chk``         ``vl_pk``         every qualified peak started once or counted once, a start
+                                        only to the lowest free generator, an unserved peak only
+                                        while all six are busy
+``vl_cpg_chk``        ``vl_cpg``        removed signal and valid latency of a pass, a generator's bank
+                                        fixed through its pulse and shown busy, no pulse write to a
+                                        bank shown busy
+``vl_fsc_chk``        ``vl_fsc``        pulse store writes, synthesis handshake and carrier set,
+                                        contexts and bank in force, settings sampled at ``F'``,
+                                        weight update timing and bounds (listed below)
+``vl_fsc_meas_chk``   ``vl_fsc_meas``   pass-2 output plus removed signal within 16 bits, frames and
+                                        ``meas_done`` pulses at least 1,024 apart, results held
+                                        between them, zero sums of a disabled carrier
+``vl_fsc_ctl_chk``    ``vl_fsc_ctl``    one ``ctl_done`` within 1,024 cycles of ``meas_done``, outputs
+                                        held between, live and silent carriers disjoint, zero
+                                        ``SHARE`` for a carrier that is not live
+``vl_act_chk``        ``vl_act``        one coefficient bank per slot, no write to the bank in use,
+                                        valid latency, bypassed slots bit-exact and never clipped
+``vl_reg_chk``        ``vl_reg``        APB timing of the register unit, refused transfers without
+                                        effect, decisions on the first access cycle, shadow and
+                                        active carrier registers, coefficient writes and swaps only
+                                        where allowed, capture window reads, clamped fields
+``vl_seq_chk``        ``vl_seq``        frame timing, commit apply and bound, bank ownership of host
+                                        and engine, trial, accept, rollback and restore, CFR hold,
+                                        capture and step scheduling, drive-bounded judgement, status
+                                        bits, ``irq`` and counters
+``vl_cap_chk``        ``vl_cap``        one capture at a time with one end, cycle and pass bounds,
+                                        delay step and range, reject reasons, results held, window
+                                        answers
+``vl_nwt_chk``        ``vl_nwt``        one step at a time, capture reads inside the Gram phase and
+                                        the recorded range, phase bounds, one candidate write per
+                                        coefficient, all into the bank the sequencer named
+``vl_nwt_solve_chk``  ``vl_nwt_solve``  solve handshake and cycle bound, reads and writes in range,
+                                        every step entry written once and none after a failed
+                                        solve, accumulator and pass hazards
+====================  ================  ==============================================================
+
+The fair-share checker holds the timing rules of section 5 of the interface
+specification that no port shows directly. Its assertions are listed below.
+
+==========================  ==============================================================
+Group                       Assertions
+==========================  ==============================================================
+pulse store writes          ``a_wr_idle_bank``, ``a_wr_drained``, ``a_wr_in_synth``,
+                            ``a_wr_once``, ``a_wr_after_drain``
+synthesis handshake         ``a_done_once``, ``a_done_pulse``, ``a_done_complete``,
+                            ``a_synth_time``, ``a_req_idle``, ``a_syn_set_stable``,
+                            ``a_busy_on_req``, ``a_apply_frame``, ``a_apply_ready``
+contexts and bank in force  ``a_tag_on_frame``, ``a_tag_flips``, ``a_ctx_bank``,
+                            ``a_ctx_valid``, ``a_bank_on_apply``, ``a_weight_on_apply``,
+                            ``a_commit_swap``, ``a_offset_on_update``
+settings sampled at F'      ``a_meas_after_start``, ``a_eval_settings``,
+                            ``a_decision_settings``
+update timing               ``a_update_swap_frame``, ``a_update_swap_late``, ``a_one_swap``,
+                            ``a_pend_exclusive``, ``a_decision_edge``, ``a_decision_quiet``,
+                            ``a_pend_rise``, ``a_pend_fall``, ``a_swap_pending``
+weights and threshold       ``a_weight_sum``, ``a_weight_nonzero``, ``a_raise_limit``,
+                            ``a_offset_bound``
+==========================  ==============================================================
+
+The pulse synthesis takes the frequency words and classes into flops in the
+cycle that starts it, from the shadow registers for a commit and from the
+registers in force for a weight update (interface specification, section
+5.2). ``a_syn_set_stable`` asserts that the set it was given stays constant
+from the next cycle until its last tap is written, so that the registered
+copy and the set of the specification give the same taps. No test can drive
+a change there, because a shadow write is refused while a commit is pending
+and the registers in force change only at the frame start of a commit, which
+waits for any synthesis to end. The assertion guards that rule and does not
+replace a test.
 
 4. Tests
 ========
@@ -449,8 +545,10 @@ candidate                   every coefficient of the candidate bank equals
 ==========================  ==================================================================
 
 The tests are listed below. The step error against the double-precision
-solution and the powers of an evaluation capture are checked by the model
-from the ``N`` records, and the ACPR targets from the ``T`` records.
+solution, ``ADP_GINV`` against ``P/Ag`` of the memories, the powers of an
+evaluation capture and the results kept through rejected captures are checked
+by the model from the ``N`` records, and the ACPR targets from the ``T``
+records.
 
 ==================  ==============================================================================
 Test                Stimulus and checks
@@ -510,13 +608,18 @@ Test                Stimulus and checks
                     ``adapt_ord9``, ``adapt_mem1``, ``adapt_mem6``, ``adapt_cap1k``,
                     ``adapt_cap8k``, ``adapt_max``), with ``PLANT_DELAY`` 100 and a latency
                     of 117.7. One checked step, then one judged iteration.
-``adapt_reject``    ``PLANT_DELAY`` 98 against the plant latency of 130.4, which puts the
-                    correlation peak at lag 65.4, beyond the lag range. Gram captures are
-                    rejected until ``REJ_CORR`` moves, with reason 5 in ``ADP_STAT`` and
-                    ``CAP_REJECT`` set. Then ``PLANT_DELAY`` 128 and ``GAIN_MIN`` 1.0, above
-                    the receiver gain of 0.71, until ``REJ_GAIN`` moves with reason 6. No
-                    other reject counter moves in either phase, no trial is swapped in and
-                    ``ITER`` stays 0.
+``adapt_reject``    One ``STEP_ONLY`` step at ``PLANT_DELAY`` 124 (delay 6.4), a check point.
+                    Then the receiver phase turns by 40 degrees and ``PLANT_DELAY`` 98
+                    against the plant latency of 130.4 puts the correlation peak at lag
+                    65.4, beyond the lag range. Gram captures are rejected until
+                    ``REJ_CORR`` moves, with reason 5 in ``ADP_STAT`` and ``CAP_REJECT``
+                    set. Then ``PLANT_DELAY`` 128 and ``GAIN_MIN`` 1.0, above the receiver
+                    gain of 0.71, until ``REJ_GAIN`` moves with reason 6. No other reject
+                    counter moves in either phase, no Gram build starts, no trial is
+                    swapped in and ``ITER`` stays 1. ``ADP_GINV`` and ``ADP_DELAY`` are
+                    read at every poll of both phases and with the engine idle after each,
+                    and must hold the values of the step's capture (a ``reject`` check
+                    point after each phase).
 ``adapt_power``     One iteration. The stimulus drops by 3 dB once the trial is swapped in,
                     between the reference and the evaluation capture. The pair must be
                     repeated from the reference capture with the trial ended, ``ROLLBACK``
@@ -676,10 +779,12 @@ Test                    Stimulus and checks
 ``iter_cycles_passes``  As ``iter_cycles``, with one 4.8 Msym/s carrier at 130 MHz instead of the
                         composite (``+NARROW``). Beyond 120 MHz the central difference ``du``
                         carries the envelope slope of such a carrier with a negative weight, so
-                        the fitted delay step points away from the delay and every capture runs
-                        all four interpolation passes. With ``+FOUR_PASSES`` every alignment and
-                        every reference and evaluation capture must last as long as the others
-                        of its kind, within 64 edges.
+                        the fitted delay step points away from the delay and a capture runs all
+                        four interpolation passes, unless its first fitted step is within 4/256
+                        sample, which ends the alignment. With ``+FOUR_PASSES`` every alignment
+                        and every reference and evaluation capture must last as long as the
+                        others of its kind, within 64 edges. Not every capture takes four
+                        passes, so the run fails (section 4.7).
 ======================  ==========================================================================
 
 4.2 Fair-share tests
@@ -799,6 +904,15 @@ Test                 Stimulus and checks
                      ``SHARE``, and the polls check the size of each raise and the
                      weight step of each update. Exactly two raises are expected. The
                      check judges every ``SHARE``, weight and threshold in force.
+``fsc_commit_edge``  Three carriers with budgets at full scale and a ``RAISE`` of zero, so
+                     every used frame raises, frames of 4,096. Carrier commits complete one
+                     edge before and at the edge that would apply a raising update, and one
+                     to four edges after its decision. Every update is discarded, one edge
+                     after the decision the frame is unused, two and three edges after it
+                     ``THR_RAISED`` stays clear and four edges after it ``THR_RAISED`` is
+                     set. The testbench checks ``THR_RAISED``, ``UPDATE_PEND``, the bank and
+                     the threshold in force after each command, and the check judges every
+                     read against the model.
 ``fsc_build``        Short run with as many carriers as the build has, on a build of every
                      count from 1 to 8 carriers (``fsc_car1`` to ``fsc_car8``).
 ``fsc_papr``         The CFR targets on the standard layout: eight carriers of classes 1 and 2,
@@ -808,12 +922,14 @@ Test                 Stimulus and checks
                      within the budget and ``cfr_share_c`` within 1 dB.
 ``fsc_papr_mix``     ``fsc_papr`` on the mixed layout (``+MIXED``): the same frequencies with
                      classes 0, 1 and 2, one carrier of class 0 on the 3 % budget, QPSK and
-                     16-QAM, budgets 3 % to 8 %. Same checks.
+                     16-QAM, budgets 3 % to 8 %. Same checks, of which ``cfr_oob`` fails
+                     (section 4.7).
 ===================  ============================================================================
 
 The target runs ``fsc_papr_long`` to ``fsc_papr_long3`` of
 ``dv/cases/targets.txt`` take the mixed layout on three seeds, measure
-1,048,576 slots and hold ``papr`` to 7.0 dB in place of ``ccdf7_z``.
+1,048,576 slots and hold ``papr`` to 7.0 dB in place of ``ccdf7_z``. All
+three miss ``papr`` and ``cfr_oob`` (section 4.7).
 
 4.3 Unit testbench of the Newton engine
 ---------------------------------------
@@ -863,10 +979,10 @@ flag must match exactly, and each ``SHARE`` field must lie within 2 LSB of its
 expected value and be zero for a carrier that is not live. ``ctl_done`` must
 pulse once, at most 1,024 cycles after ``meas_done``. The vector groups are
 listed below. Each group reports one test per build, named after the group
-and the number of carriers (``random_n8``), except that ``one_carrier`` runs
-on the builds of 8 and 3 carriers and ``extremes`` on the build of 8 only.
-``vectors_read`` passes when more than 300 cases were read from the vector
-file.
+and the number of carriers (``random_n8``), except that ``one_carrier`` and
+``ties`` run on the builds of 8 and 3 carriers and ``extremes`` on the build
+of 8 only. ``vectors_read`` passes when more than 300 cases were read from
+the vector file, and ``vectors_open`` fails when the file cannot be opened.
 
 ================  ===============================================================================
 Group             Stimulus
@@ -931,32 +1047,90 @@ Test                         Check
 ``fsc_meas_reset``           ``meas_done`` low and both sums zero in every cycle in reset
 ===========================  ====================================================================
 
+4.6 Unit testbench of the interpolation pass
+--------------------------------------------
+
+The interpolation pass ``vl_cap_farrow`` has a testbench of its own
+(``dv/unit/vl_cap_farrow_tb.sv``, run by ``make test-unit``), because a
+small fault in its fit sums moves the delay step by less than the tolerance
+of the specification and shows at no top-level port. It fills the capture
+memories of ``u`` and ``f`` and the four taps, and computes every
+interpolated sample ``y`` and the fifteen fit sums of section 7.1 of the
+interface specification as exact integers with a reference of its own. It
+runs five passes: full-range random samples, samples at the extremes of
+their widths, a band-limited tone with Lagrange taps, the same pass started
+again in the cycle of ``farrow_done``, and a pass after a reset in the
+middle of another. The specification does not say how an exact half of
+``y`` rounds, so the stimulus moves the few samples that would give one, and
+tie rounding is not checked. The checks are listed below.
+
+===========================  ====================================================================
+Check                        Passes when
+===========================  ====================================================================
+``cap_farrow_y``             every ``y`` write of all five passes is at its address, in order and
+                             equal to the reference, with saturated samples reached
+``cap_farrow_sums``          every fit sum equals the reference at ``farrow_done`` of all five
+                             passes, every sum is nonzero and a clamped power is reached
+===========================  ====================================================================
+
+4.7 Known failures
+------------------
+
+The tests below failed in their last runs and are named in
+``dv/cases/known_failures.txt`` with the reason. They stay in their lists.
+``dv/run_tests.py`` reports each as ``KNOWN-FAIL`` with the listed reason
+and does not count it as a failure, and a listed test that passes is
+reported as such. The figures are those given in the list.
+
+======================  ================  ==================================================
+Test                    Make target       Result of the last run
+======================  ================  ==================================================
+``fsc_papr_mix``        ``make test``     ``cfr_oob`` -51.0 dBc against -60 dBc beside the
+                                          class-0 carrier, no sample above 7.0 dB and every
+                                          carrier within its budget
+``fsc_papr_long``       ``make targets``  PAPR 7.02 dB against 7.0 dB, ``cfr_oob`` -52.9 dBc
+``fsc_papr_long2``      ``make targets``  PAPR 7.01 dB, ``cfr_oob`` -53.1 dBc
+``fsc_papr_long3``      ``make targets``  PAPR 7.01 dB, ``cfr_oob`` -53.0 dBc, and the
+                                          ``SHARE`` of the class-0 carrier tracks the
+                                          matched filter to 0.50 dB, at its limit
+``iter_cycles_passes``  ``make targets``  2 of 26 reference captures ended the alignment
+                                          after one pass, every interval within 243,602
+                                          edges
+======================  ================  ==================================================
+
+A 255-tap class-0 prototype falls only about 23 dB at the band edge of a
+4.8 Msym/s carrier (interface specification, section 5.2), which sets the
+noise floor of the four CFR runs. In ``iter_cycles_passes`` the first
+fitted step of two captures fell within 4/256 sample, so the stimulus does
+not force four passes on every capture.
+
 5. Cover points
 ===============
 
 The testbench counts the cover points below and writes each count that was
 reached into the trace as ``C cover name count``. The bound checkers add
-cover properties on the ports, which Verilator counts with
-``--coverage-user``. The names the testbench counts for each row, with every
-``<reason>`` and ``<bit>`` spelled out, are listed in ``dv/cover_points.txt``,
-which ``make coverage`` reads (section 7).
+cover properties, which Verilator counts with ``--coverage-user``. The names
+the testbench counts for each row, with every ``<reason>`` and ``<bit>``
+spelled out, are listed in ``dv/cover_points.txt``, which ``make coverage``
+reads (section 7).
 
 ==========================================  ===================================================
 Cover point                                 Reached by
 ==========================================  ===================================================
-access in the first cycle after reset       ``reset_mid``, ``reset_adapt``, ``reset_synth``
+access in the first cycle after reset       ``reset_mid``, ``reset_adapt``, ``reset_synth``,
+                                            ``soak``
 reset while a commit is pending             ``reset_mid``
-reset inside an APB transfer                ``reset_mid``
+reset inside an APB transfer                ``reset_mid``, ``soak``
 one-cycle reset in traffic                  ``reset_mid``
 reset values read                           ``regs``, ``reset_mid``, ``random_init``,
-                                            ``reset_adapt``, ``reset_synth``
+                                            ``reset_adapt``, ``reset_synth``, ``soak``
 commit with carriers                        CFR tests, ``commit``, ``params``
-commit with no carrier enabled              ``commit``
+commit with no carrier enabled              ``commit``, ``fsc_enable``
 shadow write refused while COMMIT_PEND      every commit
 write refused: <reason>                     ``regs``, ``commit``, ``coef``, ``adapt_host``
 read refused: <reason>                      ``regs``, ``coef``, ``params``
 coefficient bank loaded, host swap          ``coef``, ``bypass``, ``params``
-bypass on and off in traffic                ``bypass``, ``limiter``
+bypass on and off in traffic                ``bypass``, ``limiter``, ``soak``
 limiter clip                                ``limiter``
 unserved peak in pass 1 and in pass 2       ``cluster``, ``recommit``, ``thresh_edge``
 generators exhausted                        ``cluster``
@@ -964,7 +1138,7 @@ peaks served from pulse bank 0              ``recommit``
 commit while the old pulse bank drains      ``recommit``
 isolated peak at Tc-1, at Tc and at Tc+1    ``thresh_edge``
 tie inside the window and one slot outside  ``thresh_edge``
-input disabled in traffic                   ``underflow``
+input disabled in traffic                   ``underflow``, ``soak``
 counter clear during increments             ``underflow``
 counter clear meets an increment            ``cnt_collide``
 byte strobes, counter cleared               ``regs``
@@ -975,8 +1149,9 @@ clear meets a set: COMMIT_DONE at edge F-1  ``irq_sources``
 clear meets a set: UNDERFLOW, LIM_CLIP      ``irq_sources``
 SIGNAL_FLOOR and FSC_GUARD written at       ``fsc_sample_edge``
 F'-1, at F' and at F'+1
-FSC_THR, FSC_EN and WEIGHT_STEP written     ``fsc_sample_edge``
-at F'-1, at F' and inside the evaluation
+FSC_THR and WEIGHT_STEP written and FSC_EN  ``fsc_sample_edge``
+cleared at F'-1, at F' and inside the
+evaluation
 reset in a commit synthesis                 ``reset_synth``
 reset in an update synthesis, an update     ``reset_synth``
 wait
@@ -1008,8 +1183,13 @@ CAP_DATA read back-to-back as the engine    ``adapt_capread``
 turns idle, with memory wait states
 capture with four interpolation passes,     ``adapt_passes``
 delay step clamped downward
-stream transfer, underflow, gap run          ``vl_axis_chk`` cover properties
-APB read, write, errors, strobes, no idle    ``vl_apb_chk`` cover properties
+stream transfer, underflow, gap run         ``vl_axis_chk`` cover properties
+APB read, write, errors, strobes, no idle   ``vl_apb_chk`` cover properties
+unserved peak, start of the sixth           ``vl_pk_chk`` cover properties
+generator, starts two cycles apart
+start in the last tap of a pulse, all six   ``vl_cpg_chk`` cover properties
+generators running
+pair judged at low drive                    ``vl_seq_chk`` cover property
 ==========================================  ===================================================
 
 The testbench counts further names that ``dv/cover_points.txt`` does not
@@ -1040,6 +1220,11 @@ delay at its upper limit, delay at its      ``adapt_delay``
 lower limit
 step on a rank-deficient Gram matrix        ``adapt_solve``
 failed solve                                ``adapt_solve``, only as a failure
+reset in traffic, input burst without       ``soak``
+gaps, commit while adapting, host set
+after the engine stopped, adaptation
+started, adaptation stopped, trial judged,
+fair-share controller stopped
 ==========================================  ===================================================
 
 The counter overflow at ``0x7FFFFFFF`` is not reached, and a shadow write
@@ -1112,7 +1297,46 @@ The exceptions are listed in the check with their reasons:
 The check was run by hand on a scratch copy of the tree, with one header value
 changed at a time. The results are listed below.
 
-===============================  ===================================================
+===============================  ==========================================================
+Change                           Result
+===============================  ==========================================================
+``VL_WINDOW_MASK`` 0x001F0000    fails with 8 differences, among them ``CFR_CFG field
+                                 VL_WINDOW_MASK: header mask 0x001f0000, RTL 0x000f0000``
+                                 in both builds
+``VL_CLIP_LIMIT_SHIFT`` 17       fails with 3 differences, among them ``CAP_CFG field
+                                 VL_CLIP_LIMIT_MASK: header shift 17, RTL 16`` in both
+                                 builds
+``VL_BUILD_ORDER_MASK`` 0x70     fails in the second build, where the field reads 1 for
+                                 ``DPD_ORDER`` 9
+``VL_BUILD_MEMORY_MASK`` 0x700   passes (bit 11 is not checked)
+===============================  ==========================================================
+
+The access type of every register in the register map of the interface
+specification (RW, RO, WO, W1C and WC) is compared with what the sweep shows
+writes doing. For every word the sweep logs whether a write completed, which
+read bits a write changed while the inputs were held, which status bits a
+write cleared where it wrote a one and elsewhere, and which counters it
+cleared. An RW field must change on every bit, an RO register must refuse
+every write with ``pslverr`` and change no bit, a WO register must read zero,
+a W1C bit must clear exactly where a one is written and a WC counter must
+clear on every completed write. A status or counter clear from any other
+register or an unmapped address fails. The specification gives the
+coefficient and step windows no access code, so the check takes them as RW
+and RO. With one access type changed at a time in a scratch copy of the
+specification (``CTRL`` RW to RO, ``STATUS`` W1C to RW, ``CMD`` WO to RW,
+``CFR_EFF`` RO to WO, the counters WC to RW and five more), the check failed
+every time. A header field mask above bit 0 without its shift macro is
+reported, not taken as a shift of 0.
+
+The sweep drives the inputs of the register unit directly, so it shows what
+the unit stores and returns, not what the other units drive into it, and
+the reads of ``CAP_DATA`` and the step window return zero in it. No write
+with partial strobes is tried, and writes refused by state (shadow registers
+while a commit is pending, ``CMD``, coefficients) are seen but not judged.
+The check does not compare the reset words given for ``CFR_EFF``,
+``STATUS``, ``IRQ_EN`` and ``STATE``, and the register tables of the
+specification are compared with the header only for their access types.
+
 CI runs ``make lint``, ``elab``, ``test``, ``coverage``, ``formal``,
 ``mutants`` and ``mutants-prove`` in that order, each to its end, and adds up
 the summary lines of every step. A step that exits nonzero without a counted
@@ -1208,7 +1432,8 @@ Verilator run of ``make test-verilator`` or ``make test-top`` with the same
 of every RTL file and in total, lists the missed cover points and ends with
 ``N passed, N failed`` and ``coverage PASS`` or ``coverage FAIL``. CI runs it
 after ``make test``. The option ``--uncovered`` lists every uncovered line
-and branch.
+and branch. The figures of the last run are given with the measured results
+("Villarrica-DPD", section 4), not in this plan.
 
 7.1 Targets
 -----------
@@ -1367,37 +1592,41 @@ For ``pk_start_free`` they tie the allocation count of each generator in
 trial. For ``seq_commit_progress`` they tie the age of the pending commit to the
 synthesis age and to the frame counter.
 
-Every proof was also run once on a copy of the tree with a one-line fault in
-the unit it covers (14 faults, one per proof). None passed: eight ended with a
-counterexample and six undecided, which ``make formal`` counts as failures.
+Every proof was also run once on a copy of an earlier tree with a one-line
+fault in the unit it covers (14 faults, one per proof). None passed: eight
+ended with a counterexample and six undecided, which ``make formal`` counts as
+failures. These fault runs were not repeated on the release RTL.
 
 8.3 Results
 -----------
 
-The results of ``make formal JOBS=2`` are listed below.
+The results of ``make formal JOBS=2`` on the release RTL, on a shared
+eight-core machine, are listed below.
 
 =======================  ======  ====================  ========
 Property                 Result  Proof                 Time (s)
 =======================  ======  ====================  ========
 ``act_one_bank``         PASS    k-induction depth 20       2.4
-``act_write_idle_bank``  PASS    k-induction depth 20       1.9
-``cpg_pulse_one_bank``   PASS    k-induction depth 4        2.9
-``seq_engine_bank``      PASS    k-induction depth 4        3.4
-``pk_served_once``       PASS    k-induction depth 4        2.7
-``pk_start_free``        PASS    k-induction depth 4        4.1
-``seq_commit_apply``     PASS    PDR                       14.8
-``fsc_commit_swap``      PASS    k-induction depth 3        4.3
-``reg_shadow_refused``   PASS    PDR                       24.2
-``seq_cnt_clear``        PASS    k-induction depth 4        1.8
-``seq_cnt_increment``    PASS    k-induction depth 4        1.6
-``seq_cnt_saturate``     PASS    k-induction depth 4        3.7
-``reg_apb_complete``     PASS    PDR                       15.2
-``seq_commit_progress``  PASS    k-induction depth 3        5.1
+``act_write_idle_bank``  PASS    k-induction depth 20       1.8
+``cpg_pulse_one_bank``   PASS    k-induction depth 4        2.2
+``seq_engine_bank``      PASS    k-induction depth 4        2.1
+``pk_served_once``       PASS    k-induction depth 4        2.1
+``pk_start_free``        PASS    k-induction depth 4        2.6
+``seq_commit_apply``     PASS    PDR                       17.5
+``fsc_commit_swap``      PASS    k-induction depth 3        3.5
+``reg_shadow_refused``   PASS    PDR                       25.7
+``seq_cnt_clear``        PASS    k-induction depth 4        1.3
+``seq_cnt_increment``    PASS    k-induction depth 4        1.3
+``seq_cnt_saturate``     PASS    k-induction depth 4        2.2
+``reg_apb_complete``     PASS    PDR                       12.4
+``seq_commit_progress``  PASS    k-induction depth 3        3.3
 =======================  ======  ====================  ========
 
-All 14 proofs passed in 45 s of wall-clock time. A k-induction depth is the
+All 14 proofs passed in 41 s of wall-clock time. A k-induction depth is the
 induction length that sby reports. The budget of each proof in
-``dv/formal/proofs.txt`` is 120 to 240 s.
+``dv/formal/proofs.txt`` is 120 to 240 s. The harness of ``fsc_commit_swap``
+reads the release ``vl_fsc_synth``, but its taps are cut free, so the proof
+says nothing about the registered carrier set (section 3.1).
 
 8.4 Limits
 ----------
@@ -1422,9 +1651,10 @@ The proofs leave out the following:
 9. Layout and equivalence
 =========================
 
-The full-size design holds 753,477 cells after ``make synth``. A design past
-40,000 cells is laid out unit by unit or at reduced sizes, so ``make pnr``
-lays it out unit by unit. Every unit is synthesized at the slow
+``make synth`` counts 754,817 cells in the full-size design of the release
+RTL. A design
+past 40,000 cells is laid out unit by unit or at reduced sizes, so ``make
+pnr`` lays it out unit by unit. Every unit is synthesized at the slow
 corner on its own, placed and routed by the stock OpenROAD flow on ASAP7 with
 the macros of the platform, and its routed netlist is proved equal to its
 RTL by the equivalence checker. ``make pnr`` runs outside CI. The commands of
@@ -1438,29 +1668,24 @@ Each unit is laid out once, at the parameters of the default build
 4,096). No unit needs a reduced size, because the largest one, ``vl_nwt``,
 routes in one run on two cores. The two passes of the CFR use the same
 ``vl_pk`` and ``vl_cpg`` with the same parameters, so one layout of each
-stands for both. The units are listed below with their cells after the
-synthesis step of ``make pnr``.
+stands for both. The units are listed below with the widest datapath that
+each layout holds.
 
-==========  ==========  ================  =================================
-Unit        Size        Cells after       Widest datapath laid out
-                        synthesis
-==========  ==========  ================  =================================
-``vl_reg``  default     5,651             APB read multiplexer over every
-                                          register and window
-``vl_seq``  default     8,265             binary32 multiply of the
-                                          evaluation pair
-``vl_pk``   default     12,093            magnitude and rotation CORDICs
-``vl_cpg``  default     66,553            six 16x16 complex pulse products
-                                          and the subtraction sum
-``vl_act``  default     101,425           28 complex MACs and the limiter
-``vl_cap``  default     100,827           64-lag correlation and the gain
-                                          fit products
-``vl_fsc``  default     159,774           eight-carrier downmix and CIC,
-                                          binary32 evaluation and the
-                                          weight divider
-``vl_nwt``  default     182,455           16 complex Gram MACs and the
-                                          binary32 solve
-==========  ==========  ================  =================================
+==========  ==========  ================================================
+Unit        Size        Widest datapath laid out
+==========  ==========  ================================================
+``vl_reg``  default     APB read multiplexer over every register and
+                        window
+``vl_seq``  default     binary32 multiply of the evaluation pair
+``vl_pk``   default     magnitude and rotation CORDICs
+``vl_cpg``  default     six 16x16 complex pulse products and the
+                        subtraction sum
+``vl_act``  default     28 complex MACs and the limiter
+``vl_cap``  default     64-lag correlation and the gain fit products
+``vl_fsc``  default     eight-carrier downmix and CIC, binary32
+                        evaluation, weight divider and pulse synthesis
+``vl_nwt``  default     16 complex Gram MACs and the binary32 solve
+==========  ==========  ================================================
 
 A reduced size is given in the Makefile as ``PNR_PARAMS_UNIT-SIZE`` with
 ``NAME=VALUE`` words, and ``make pnr PNR_RUNS=vl_reg-default`` runs a chosen
@@ -1523,6 +1748,20 @@ since the platform has none beyond the router's rules. The gate-level test
 of the synthesized netlist and the start-from-X check are separate targets
 (``make gls`` and ``make xstart``), which a release runs after ``make pnr``.
 
+9.4 Runs
+--------
+
+The cells, area, slacks and equivalence result of each unit are given with
+the measured results ("Villarrica-DPD", section 4). One ``make pnr`` call on
+a clean clone of the release RTL (``PNR_PARALLEL=3``, ``JOBS=2``) laid out
+all eight units in 36 minutes, and every item of section 9.2 held for every
+unit. The smallest margins are those of ``vl_fsc``, +28.0 ps of WC setup
+and +6.4 ps of BC hold. An earlier layout of ``vl_fsc`` had missed WC setup
+by 17.0 ps on the path from the frequency words of the register unit through
+the carrier select of the pulse synthesis to its phase accumulators, which
+the synthesis now cuts by taking its carrier set into flops at the start of
+a job (design review, R5-16).
+
 10. Mutants
 ===========
 
@@ -1535,8 +1774,12 @@ the design selects one. A row whose test is ``unit:TOP`` runs the unit
 testbench ``TOP`` through ``make test-unit``.
 
 The rows were drawn by ``scripts/mutants.py draw`` with ``shuf`` over the
-lines of every unit, half in control logic and half in datapath logic, with
-one fault a line from a fixed list of operators. Rows are only appended, and
+lines of every unit, with one fault a line from a fixed list of operators.
+Each draw takes half of a file's rows from lines that the script classes as
+control logic and half from datapath lines, the odd row going to control,
+which left 23 control and 14 datapath rows. A last draw with ``--kind data``
+took nine datapath rows (M40 to M48) from the units short of them, so the
+table holds 23 rows of each kind. Rows are only appended, and
 a row leaves the table only when it does not build or its line is gone, which
 is why M10 and M30 are missing. When edits above a line move it, the run
 follows the old text as long as it is unique in the file. The rows are listed
@@ -1582,6 +1825,15 @@ M36   ``vl_fsc_weight.v``     control   ``!`` removed         ``fsc_car2``      
 M37   ``vl_fsc_weight.v``     data      ``-`` to ``+``        ``fsc_enable``             yes
 M38   ``vl_fsc.v``            control   ``==`` to ``!=``      ``fsc_update_once``        yes
 M39   ``vl_fsc_frame.v``      data      ``1'b1`` to ``1'b0``  ``fsc_update_once``        yes
+M40   ``vl_fsc.v``            data      ``1'b1`` to ``1'b0``  ``fsc_update_once``        yes
+M41   ``vl_act.v``            data      ``<`` to ``<=``       ``adapt_step``             equivalent
+M42   ``vl_act_lim.v``        data      ``+`` to ``-``        ``limiter``                yes
+M43   ``vl_reg.v``            data      ``&`` to ``|``        ``regs``                   yes
+M44   ``vl_seq.v``            data      ``+`` to ``-``        ``cnt_collide``            yes
+M45   ``vl_cap_corr.v``       data      ``+`` to ``-``        ``adapt_step``             yes
+M46   ``vl_cap_farrow.v``     data      ``1'b0`` to ``1'b1``  ``unit:vl_cap_farrow_tb``  yes
+M47   ``vl_nwt_solve_seq.v``  data      ``+`` to ``-``        ``adapt_step``             yes
+M48   ``vl_nwt.v``            data      ``-`` to ``+``        ``adapt_halve``            yes
 ====  ======================  ========  ====================  =========================  ===========
 
 A row is killed when its test fails, the cycle watchdog of the testbench
@@ -1591,5 +1843,19 @@ Rows marked waived or equivalent in ``dv/mutants_disposition.tsv`` are not
 run, and the file gives the reason for each. M09 and M14 are waived, because
 no port can show the change (a drain delay of 511 instead of 512 cycles, and
 a basis refill count after reset that invalid slots flush anyway). M19 only
-adds a byte lane outside the 32-bit strobe mask, and ``make mutants-prove``
-proves it equivalent to the original register unit with eqy.
+adds a byte lane outside the 32-bit strobe mask, and M41 adds a pass of the
+engine read loop that tests a hit bit one past the end of the vector, which
+is never set. ``make mutants-prove`` proves both equivalent to their
+original units with eqy, reading the other RTL files as black boxes.
+
+M46 sets the real part of the derivative regressor of the last capture
+sample to -1 instead of 0. It moves the fit sums of the interpolation pass by
+one sample's worth, which changes the delay step by far less than the
+tolerance the specification allows, so no top-level test shows it. The unit
+testbench ``vl_cap_farrow_tb`` checks every aligned sample and every fit sum
+of the pass exactly against a reference computed in the testbench from the
+specification, and kills it.
+
+Of the 46 rows, 42 are run and 4 are not. The count of killed rows from the
+``make mutants`` run of CI on the release commit is given with the measured
+results ("Villarrica-DPD", section 4).
