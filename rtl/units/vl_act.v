@@ -68,8 +68,8 @@ module vl_act #(
   // ---------------------------------------------------------------------------
   // Mode and bank are sampled at s18. In the top level a CTRL or LIM_CFG
   // write that completes at edge c then switches at slot c - 417 and a swap
-  // at slot c - 416, inside the window of the interface specification,
-  // section 3. Sampling next to the products would switch before c - 420.
+  // at slot c - 416, inside the allowed range of c - 420 to c + 20.
+  // Sampling next to the products would switch before c - 420.
   localparam integer ACT_SAMPLE_STAGE = 18;
   localparam integer ACT_TAP_STAGE = VL_BASIS_LAT;  // 36, with the coefficient set
   localparam integer ACT_PROD_STAGE = ACT_TAP_STAGE + 1;  // 37

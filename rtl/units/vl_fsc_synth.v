@@ -59,7 +59,9 @@ module vl_fsc_synth #(
   // The frequencies and classes are taken at the start, so the phase
   // accumulators and the table select start from flops and not from the
   // register unit through the commit/update select of vl_fsc. Both sets are
-  // constant through a job (interface section 5.3), so this changes no tap.
+  // constant through a job, because shadow writes are refused while a commit
+  // is pending and the carriers in force change only at a commit swap, which
+  // waits for a running synthesis. Taking them early therefore changes no tap.
   reg  [NUM_CARRIERS*VL_FREQ_W-1:0]  fsc_freq_q;
   reg  [NUM_CARRIERS*VL_CLASS_W-1:0] fsc_class_q;
 
