@@ -423,8 +423,11 @@ the sums of every class count per slot.
 The window sums are ``W_x[c] = floor((A_x[c] + H1_x[c] + H2_x[c] + H3_x[c]) / 4)``
 and the same for ``W_r``, where ``H1`` to ``H3`` hold the sums of the frames
 of the last three updates, ``H1`` the latest. Every update pushes the sums of
-its own frame into ``H1`` and drops ``H3``, with zero for a carrier that was
-not live in that frame. Reset clears ``H1`` to ``H3``, and a commit keeps them.
+its own frame into ``H1`` and drops ``H3`` at its decision edge, with zero for
+a carrier that was not live in that frame. An update that a ``CMD.COMMIT``
+discards after its decision edge (section 5.3) still has its frame in ``H1`` to
+``H3``, and a frame that a commit leaves unused (section 5.6) is not pushed.
+Reset clears ``H1`` to ``H3``, and a commit keeps them.
 
 The controller runs while ``FSC_CFG.FSC_EN`` is set. While it is clear no frame
 is used, so the weights and ``O`` keep their values, and an update decided
