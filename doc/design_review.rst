@@ -21,9 +21,10 @@ DR-01   A Gram matrix of order-7 terms over four      high       Equilibrate to 
         taps has a condition number near 1e6 to 1e8,             lambda at 2^-9 (interface specification,        ``adapt_step_low`` at low drive and
         so a 24-bit solve misses -50 dB                          section 7.4). The refinement step was removed   ``adapt_step_sing`` on a near-singular
                                                                  because it gained nothing (T3-3)                Gram matrix, figures in the README
-DR-02   The coarse lag window starts at the ``u``     high       Start the feedback capture at the actuator      every ``adapt_`` test: plant latency 117.7
-        capture while the actuator alone takes over              latency plus a programmable plant delay and     samples, raw feedback compared with the
-        45 cycles, so every capture is rejected                  search 64 lags around it (section 7.1)          ADC port, ``ADP_DELAY`` within 0.04 sample
+DR-02   The coarse lag window starts at the ``u``     high       Start the feedback capture at the actuator      every ``adapt_`` test: raw feedback
+        capture while the actuator alone takes over              latency plus a programmable plant delay and     compared with the ADC port, ``ADP_DELAY``
+        45 cycles, so every capture is rejected                  search 64 lags around it (section 7.1)          within 0.15 sample of the plant latency
+                                                                                                                 (130.4 samples by default)
 DR-03   A trial that makes the ADC clip is never      high       A rejected capture during a trial is a failed   ``adapt_clip`` (clipped captures of the
         evaluated and stays in service                           evaluation, rolled back with both reasons.      committed set beyond the limit, then a
                                                                  Rejections beyond ``REJECT_LIMIT`` set          clipped evaluation capture)

@@ -1134,7 +1134,8 @@ merges the host and engine write ports, which are never active together.
 
 Inside ``vl_nwt`` the solver ``vl_nwt_solve`` reads the exact Gram matrix and
 gradient from the accumulation memories through ``solve_r_rd_*`` and
-``solve_g_rd_*`` and returns each ``delta[p]`` on ``solve_step_wr_*``.
+``solve_g_rd_*``. It returns each ``delta[p]`` on ``solve_step_re`` and
+``solve_step_im``, with ``solve_step_wr_en`` and ``solve_step_wr_index``.
 
 11.6 Fair-share measurement and control
 ---------------------------------------

@@ -49,10 +49,11 @@ unit checkers            bound checkers of the units (section 3.1)
 =======================  ===============================================================
 
 The peak-cluster mode replaces stream samples with bursts of isolated peaks.
-By default a burst has 9 peaks of magnitude 0.75 at random phases, 7 samples
-apart, every 1,500 samples. The spacing exceeds the default search window, so
-every peak qualifies, and a burst is shorter than a pulse, so that 3 peaks of
-every burst find no free generator in pass 1.
+A burst has 9 peaks of magnitude 0.75 at random phases, 7 samples apart,
+every 1,500 samples (``soak`` draws the magnitude from 0.5 to 0.79). The
+spacing exceeds the default search window, so every peak qualifies, and a
+burst is shorter than a pulse, so that 3 peaks of every burst find no free
+generator in pass 1.
 
 The recorder samples every port at every rising edge. Edge 0 of a reset
 segment is the first edge after reset at which ``s_axis_tready`` is high. Each
@@ -319,9 +320,11 @@ The bound checkers hold concurrent assertions on the ports and inside the
 units. ``dv/checkers/vl_bind_ports.sv`` binds the two port checkers to
 ``vl_top``, and ``dv/checkers/vl_bind.sv`` binds each unit checker to every
 instance of its unit. Both files are compiled into every top-level test, in
-the simulator and in Verilator, and into the unit testbenches, and a failed
-assertion fails the test. The gate-level runs keep the port checkers only
-(section 6.1). The checkers are listed below.
+the simulator and in Verilator, and a failed assertion fails the test. The
+unit testbenches and the register sweep of section 6 compile ``vl_bind.sv``
+alone. The testbench of the interpolation pass compiles no checker, because
+no checker is bound to ``vl_cap_farrow``. The gate-level runs keep the port
+checkers only (section 6.1). The checkers are listed below.
 
 ====================  ================  ==============================================================
 Checker               Bound to          Rules
@@ -1300,7 +1303,7 @@ changed at a time. The results are listed below.
 ===============================  ==========================================================
 Change                           Result
 ===============================  ==========================================================
-``VL_WINDOW_MASK`` 0x001F0000    fails with 8 differences, among them ``CFR_CFG field
+``VL_WINDOW_MASK`` 0x001F0000    fails with 10 differences, among them ``CFR_CFG field
                                  VL_WINDOW_MASK: header mask 0x001f0000, RTL 0x000f0000``
                                  in both builds
 ``VL_CLIP_LIMIT_SHIFT`` 17       fails with 3 differences, among them ``CAP_CFG field
@@ -1336,6 +1339,10 @@ while a commit is pending, ``CMD``, coefficients) are seen but not judged.
 The check does not compare the reset words given for ``CFR_EFF``,
 ``STATUS``, ``IRQ_EN`` and ``STATE``, and the register tables of the
 specification are compared with the header only for their access types.
+Macros that take arguments (``VL_ADDR_CNT``, ``VL_ADDR_CAR``,
+``VL_ADDR_COEF``, ``VL_ADDR_STEP_RE`` and ``VL_ADDR_STEP_IM``), the range
+macros ending in ``_MIN`` or ``_MAX`` and ``VL_LAMBDA_FLOOR`` are not
+compared either.
 
 CI runs ``make lint``, ``elab``, ``test``, ``coverage``, ``formal``,
 ``mutants`` and ``mutants-prove`` in that order, each to its end, and adds up
