@@ -1058,7 +1058,7 @@ The interpolation pass ``vl_cap_farrow`` has a testbench of its own
 small fault in its fit sums moves the delay step by less than the tolerance
 of the specification and shows at no top-level port. It fills the capture
 memories of ``u`` and ``f`` and the four taps, and computes every
-interpolated sample ``y`` and the fifteen fit sums of section 7.1 of the
+interpolated sample ``y`` and the fifteen fit sums of section 7.2 of the
 interface specification as exact integers with a reference of its own. It
 runs five passes: full-range random samples, samples at the extremes of
 their widths, a band-limited tone with Lagrange taps, the same pass started
