@@ -80,7 +80,9 @@ test-sim:
 
 # Unit testbenches, one per top, each with its own file list dv/unit/TOP.f.
 # A run that exits nonzero without a failed test line counts as one failure.
-# Random initial state goes to the unit under test, named TOP without _tb.
+# Each top runs twice: from a random initial state of the unit under test,
+# named TOP without _tb, into TOP.log, and with no initial-state option, every
+# variable starting at X, into TOP_xstart.log.
 UNIT_SIM  = $(subst {flist},dv/unit/$$top.f,$(subst {top},$$top,$(subst {seed},1,$(subst {defines},,$(subst {plusargs},,$(SIM_TEMPLATE))))))
 UNIT_INIT = $(subst {seed},1,$(subst vl_top,$${top%_tb},$(SIM_RANDOM_INIT)))
 
@@ -96,17 +98,23 @@ test-unit: $(FSC_CTL_VECTORS)
 	@mkdir -p $(BUILD)/unit
 	@passed=0; failed=0; \
 	for top in $(UNIT_TESTS); do \
-	  log=$(BUILD)/unit/$$top.log; \
-	  start=$$(date +%s); \
-	  $(UNIT_SIM) $(UNIT_INIT) >$$log 2>&1; \
-	  status=$$?; \
-	  grep -E '^TEST ' $$log; \
-	  echo "$$top: exit $$status, $$(( $$(date +%s) - start )) s, log $$log"; \
-	  pass=$$(grep -cE '^TEST .* PASS$$' $$log); \
-	  fail=$$(grep -cE '^TEST .* FAIL$$' $$log); \
-	  if [ $$status -ne 0 ] && [ $$fail -eq 0 ]; then fail=1; fi; \
-	  passed=$$((passed + pass)); \
-	  failed=$$((failed + fail)); \
+	  for state in random xstart; do \
+	    if [ $$state = random ]; then \
+	      log=$(BUILD)/unit/$$top.log; init="$(UNIT_INIT)"; \
+	    else \
+	      log=$(BUILD)/unit/$${top}_xstart.log; init=; \
+	    fi; \
+	    start=$$(date +%s); \
+	    $(UNIT_SIM) $$init >$$log 2>&1; \
+	    status=$$?; \
+	    grep -E '^TEST ' $$log; \
+	    echo "$$top $$state: exit $$status, $$(( $$(date +%s) - start )) s, log $$log"; \
+	    pass=$$(grep -cE '^TEST .* PASS$$' $$log); \
+	    fail=$$(grep -cE '^TEST .* FAIL$$' $$log); \
+	    if [ $$status -ne 0 ] && [ $$fail -eq 0 ]; then fail=1; fi; \
+	    passed=$$((passed + pass)); \
+	    failed=$$((failed + fail)); \
+	  done; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

@@ -1258,6 +1258,12 @@ together with its longest test, so that the longest chains start first. Every
 run writes the CPU seconds it measured into ``costs.txt`` of its output
 folder. The commands of the simulator come from ``tools/``.
 
+``make test-unit`` runs each unit testbench twice, once with every flip-flop of
+the unit under test starting from a random value and once in four states with
+every flip-flop and variable starting at X, and its closing line counts the
+tests of both runs. An unknown value on an output that a check reads fails
+that check.
+
 ``make test`` first runs the self-tests of the reference model
 (``make test-model``) and the register header check (``make test-header``),
 then ``test-unit`` and ``test-top``. The header check

@@ -133,14 +133,24 @@ module vl_cap_farrow_tb;
 
   always @(posedge clk) begin
     if (farrow_u_rd_en === 1'b1) begin
-      if (int'(farrow_u_rd_addr) >= TB_WORDS) begin
+      if ($isunknown(farrow_u_rd_addr) || int'(farrow_u_rd_addr) >= TB_WORDS) begin
         read_errors++;
         $error("u read at %0d, past the %0d captured words", farrow_u_rd_addr, TB_WORDS);
       end
       farrow_u_data <= {16'(tb_u_im[farrow_u_rd_addr]), 16'(tb_u_re[farrow_u_rd_addr])};
+    end else if (farrow_u_rd_en !== 1'b0) begin
+      read_errors++;
+      $error("u read enable unknown");
     end
     if (farrow_f_rd_en === 1'b1) begin
+      if ($isunknown(farrow_f_rd_addr)) begin
+        read_errors++;
+        $error("f read at an unknown address");
+      end
       farrow_f_data <= {14'(tb_f_im[farrow_f_rd_addr]), 14'(tb_f_re[farrow_f_rd_addr])};
+    end else if (farrow_f_rd_en !== 1'b0) begin
+      read_errors++;
+      $error("f read enable unknown");
     end
   end
 
@@ -381,7 +391,7 @@ module vl_cap_farrow_tb;
         if (!tb_active || tb_next_y >= TB_WORDS) begin
           order_errors++;
           $error("y write at %0d outside a pass", farrow_y_wr_addr);
-        end else if (int'(farrow_y_wr_addr) != tb_next_y) begin
+        end else if (farrow_y_wr_addr !== 14'(tb_next_y)) begin
           order_errors++;
           $error("y write at %0d, expected %0d", farrow_y_wr_addr, tb_next_y);
         end else if (farrow_y_wr_data !== {16'(exp_y_im[tb_next_y]), 16'(exp_y_re[tb_next_y])}) begin
@@ -402,6 +412,9 @@ module vl_cap_farrow_tb;
             );
         end
         tb_next_y++;
+      end else if (farrow_y_wr_en !== 1'b0) begin
+        order_errors++;
+        $error("y write enable unknown");
       end
 
       if (farrow_done === 1'b1) begin
@@ -417,6 +430,9 @@ module vl_cap_farrow_tb;
           passes_checked++;
         end
         tb_active <= 1'b0;
+      end else if (farrow_done !== 1'b0) begin
+        order_errors++;
+        $error("farrow_done unknown");
       end
 
       // A start in the cycle of farrow_done opens the next pass.

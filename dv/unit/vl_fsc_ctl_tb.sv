@@ -105,13 +105,17 @@ module vl_fsc_ctl_tb;
   // ---------------------------------------------------------------------------
   // Done monitor
   // ---------------------------------------------------------------------------
-  int done_count[TB_BUILDS];
+  int done_count  [TB_BUILDS];
+  int done_unknown[TB_BUILDS];
   int cycle;
 
+  // An unknown ctl_done is counted as a pulse, which fails the single-pulse
+  // checks, and in done_unknown, which fails every later comparison.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int build = 0; build < TB_BUILDS; build++) begin
-      if (rst_n && done[build]) done_count[build] <= done_count[build] + 1;
+      if (rst_n && done[build] !== 1'b0) done_count[build] <= done_count[build] + 1;
+      if (rst_n && $isunknown(done[build])) done_unknown[build] <= done_unknown[build] + 1;
     end
   end
 
@@ -241,17 +245,19 @@ module vl_fsc_ctl_tb;
 
   function automatic string compare(int build, expect_t expected);
     string problems = "";
-    if (live[build] != expected.live)
+    if (done_unknown[build] != 0)
+      problems = {problems, $sformatf(" ctl_done unknown in %0d cycles", done_unknown[build])};
+    if (live[build] !== expected.live)
       problems = {problems, $sformatf(" live %h/%h", live[build], expected.live)};
-    if (silent[build] != expected.silent)
+    if (silent[build] !== expected.silent)
       problems = {problems, $sformatf(" silent %h/%h", silent[build], expected.silent)};
-    if (over_share[build] != expected.over_share)
+    if (over_share[build] !== expected.over_share)
       problems = {problems, $sformatf(" over_share %h/%h", over_share[build], expected.over_share)};
-    if (over_budget[build] != expected.over_budget)
+    if (over_budget[build] !== expected.over_budget)
       problems = {
         problems, $sformatf(" over_budget %b/%b", over_budget[build], expected.over_budget)
       };
-    if (margin[build] != expected.margin)
+    if (margin[build] !== expected.margin)
       problems = {problems, $sformatf(" margin %b/%b", margin[build], expected.margin)};
     for (int c = 0; c < TB_MAX; c++) begin
       logic [31:0] got;
@@ -261,11 +267,11 @@ module vl_fsc_ctl_tb;
       share_distance = distance(got[15:0], expected.share[c][15:0]);
       evm_distance = distance(got[31:16], expected.share[c][31:16]);
       if (c >= expected.size || !expected.live[c]) begin
-        if (got != 0) problems = {problems, $sformatf(" share[%0d] %h not zero", c, got)};
+        if (got !== 0) problems = {problems, $sformatf(" share[%0d] %h not zero", c, got)};
       end else begin
         share_error = max(share_error, share_distance);
         evm_error   = max(evm_error, evm_distance);
-        if (share_distance > TB_SHARE_TOL || evm_distance > TB_SHARE_TOL) begin
+        if ($isunknown(got) || share_distance > TB_SHARE_TOL || evm_distance > TB_SHARE_TOL) begin
           problems = {problems, $sformatf(" share[%0d] %h/%h", c, got, expected.share[c])};
         end
       end
@@ -362,12 +368,15 @@ module vl_fsc_ctl_tb;
     signal_floor = '0;
     guard        = '0;
     foreach (done_count[index]) done_count[index] = 0;
+    foreach (done_unknown[index]) done_unknown[index] = 0;
     repeat (8) @(negedge clk);
 
     // reset values
     report("reset_outputs",
-           done == 0 && live[0] == 0 && silent[0] == 0 && over_share[0] == 0 &&
-           over_budget == 0 && margin == 0 && share[0] == 0 && share[1] == 0 && share[2] == 0,
+           {done, over_budget, margin} === '0 && {live[0], live[1], live[2]} === '0 &&
+           {silent[0], silent[1], silent[2]} === '0 &&
+           {over_share[0], over_share[1], over_share[2]} === '0 &&
+           {share[0], share[1], share[2]} === '0,
            "outputs not cleared by reset");
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
@@ -433,7 +442,7 @@ module vl_fsc_ctl_tb;
     begin
       bit cleared;
       int done_before;
-      cleared = live[0] == 0 && share[0] == 0 && over_budget[0] == 0 && margin[0] == 0;
+      cleared = {live[0], silent[0], over_share[0], share[0], over_budget[0], margin[0]} === '0;
       rst_n = 1'b1;
       done_before = done_count[0];
       repeat (TB_DONE_BOUND + 64) @(negedge clk);

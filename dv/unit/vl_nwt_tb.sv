@@ -157,6 +157,7 @@ module vl_nwt_tb;
   int repeat_writes;
   int done_cycle;
   int capture_reads;
+  int unknown_cycles;
   bit written[1 << VL_COEF_AW];
   logic [31:0] written_data[1 << VL_COEF_AW];
 
@@ -167,6 +168,11 @@ module vl_nwt_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       step_cycles <= step_cycles + 1;
+      if ($isunknown({nwt_busy, nwt_done, nwt_fail, nwt_cap_rd_en, nwt_coef_wr_en}))
+        unknown_cycles <= unknown_cycles + 1;
+      if (nwt_cap_rd_en && $isunknown(nwt_cap_rd_addr)) unknown_cycles <= unknown_cycles + 1;
+      if (nwt_coef_wr_en && $isunknown({nwt_coef_wr_bank, nwt_coef_wr_index, nwt_coef_wr_data}))
+        unknown_cycles <= unknown_cycles + 1;
       if (nwt_done) begin
         done_count <= done_count + 1;
         done_cycle <= step_cycles;
@@ -244,6 +250,7 @@ module vl_nwt_tb;
     committed_writes = 0;
     bad_index_writes = 0;
     repeat_writes    = 0;
+    unknown_cycles   = 0;
     done_cycle       = -1;
     foreach (written[index]) written[index] = 1'b0;
     seq_nwt_start = 1'b1;
@@ -274,15 +281,17 @@ module vl_nwt_tb;
     $display("zero_capture: done after %0d cycles, bound %0d", done_cycle, TB_STEP_BOUND);
     report("zero_capture",
            done_count == 1 && done_fail_count == 1 && fail_count == 1 &&
-           done_cycle <= TB_STEP_BOUND && write_count == 0 && !nwt_busy,
+           done_cycle <= TB_STEP_BOUND && write_count == 0 && nwt_busy === 1'b0 &&
+           unknown_cycles == 0,
            $sformatf(
-           "done %0d, done with fail %0d, fail %0d, cycle %0d, writes %0d, busy %0b",
+           "done %0d, done with fail %0d, fail %0d, cycle %0d, writes %0d, busy %0b, unknown %0d",
            done_count,
            done_fail_count,
            fail_count,
            done_cycle,
            write_count,
-           nwt_busy
+           nwt_busy,
+           unknown_cycles
            ));
 
     // random capture solves
@@ -292,16 +301,17 @@ module vl_nwt_tb;
     report("random_capture",
            done_count == 1 && fail_count == 0 && done_cycle <= TB_STEP_BOUND &&
            write_count == TB_COLS && committed_writes == 0 && bad_index_writes == 0 &&
-           repeat_writes == 0 && !nwt_busy,
+           repeat_writes == 0 && nwt_busy === 1'b0 && unknown_cycles == 0,
            $sformatf(
-           "done %0d, fail %0d, cycle %0d, writes %0d, committed %0d, bad index %0d, repeated %0d",
+           "done %0d, fail %0d, cycle %0d, writes %0d, committed %0d, bad index %0d, repeated %0d, unknown %0d",
            done_count,
            fail_count,
            done_cycle,
            write_count,
            committed_writes,
            bad_index_writes,
-           repeat_writes
+           repeat_writes,
+           unknown_cycles
            ));
 
     // The kept step written again with one halving. The identity set is
@@ -327,9 +337,9 @@ module vl_nwt_tb;
       report("kept_step",
              done_count == 1 && fail_count == 0 && done_cycle <= TB_CAND_BOUND &&
              capture_reads == 0 && write_count == TB_COLS && committed_writes == 0 &&
-             repeat_writes == 0 && off == 0 && !nwt_busy,
+             repeat_writes == 0 && off == 0 && nwt_busy === 1'b0 && unknown_cycles == 0,
              $sformatf(
-             "done %0d, fail %0d, cycle %0d, capture reads %0d, writes %0d, committed %0d, repeated %0d, not halved %0d",
+             "done %0d, fail %0d, cycle %0d, capture reads %0d, writes %0d, committed %0d, repeated %0d, not halved %0d, unknown %0d",
              done_count,
              fail_count,
              done_cycle,
@@ -337,7 +347,8 @@ module vl_nwt_tb;
              write_count,
              committed_writes,
              repeat_writes,
-             off
+             off,
+             unknown_cycles
              ));
     end
 
