@@ -13,7 +13,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from run_tests import read_list  # noqa: E402
+from run_tests import design_files, list_lines, read_list  # noqa: E402
 
 COVERAGE_FILE = "coverage.dat"
 TRACE_FILE = "trace.txt"
@@ -81,12 +81,7 @@ def read_exclusions(path):
 
 
 def read_cover_list(path):
-    names = []
-    for number, raw in enumerate(open(path), 1):
-        line = raw.split("#", 1)[0].strip()
-        if line:
-            names.append(line)
-    return names
+    return [line for _, line in list_lines(path)]
 
 
 def read_trace_covers(path, counts):
@@ -197,8 +192,7 @@ def main():
     tests = read_list(arguments.list)
     exclusions = read_exclusions(arguments.exclusions)
     plan = read_cover_list(arguments.cover_points)
-    rtl_files = [relative(entry.strip()) for flist in ("vl_top.f", "vl_models.f")
-                 for entry in open(os.path.join("rtl", flist)) if entry.strip().endswith(".v")]
+    rtl_files = design_files()
     newest_rtl = max(os.path.getmtime(file) for file in rtl_files)
 
     # every test left a coverage file and a trace

@@ -27,6 +27,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TB_LIST = os.path.join("dv", "tb.f")
+DESIGN_LISTS = (os.path.join("rtl", "vl_top.f"), os.path.join("rtl", "vl_models.f"))
 CHECKER = os.path.join("dv", "model", "check_trace.py")
 COSTS = os.path.join("dv", "cases", "costs.txt")
 TOP = "tb"
@@ -74,14 +75,19 @@ class Test:
         return "_".join(f"{key.lower()}{value}" for key, value in sorted(self.parameters.items()))
 
 
+def list_lines(path):
+    """Numbered lines of a list file, without comments and blank lines."""
+    for number, line in enumerate(open(path), 1):
+        line = line.split("#", 1)[0].strip()
+        if line:
+            yield number, line
+
+
 def read_known(path):
     known = {}
     if not os.path.exists(path):
         return known
-    for number, line in enumerate(open(path), 1):
-        line = line.split("#", 1)[0].strip()
-        if not line:
-            continue
+    for number, line in list_lines(path):
         fields = line.split(None, 1)
         if len(fields) < 2:
             sys.exit(f"{path}:{number}: expected a test name and a reason")
@@ -91,10 +97,7 @@ def read_known(path):
 
 def read_list(path):
     tests = []
-    for number, line in enumerate(open(path), 1):
-        line = line.split("#", 1)[0].strip()
-        if not line:
-            continue
+    for number, line in list_lines(path):
         fields = line.split()
         if len(fields) < 2 or not fields[1].isdigit():
             sys.exit(f"{path}:{number}: expected a name and a seed")
@@ -124,10 +127,7 @@ def read_costs(path):
     costs = {"sim": {}, "verilator": {}}
     if not os.path.exists(path):
         return costs
-    for number, line in enumerate(open(path), 1):
-        line = line.split("#", 1)[0].strip()
-        if not line:
-            continue
+    for number, line in list_lines(path):
         fields = line.split()
         if len(fields) != 3:
             sys.exit(f"{path}:{number}: expected a name and two costs")
@@ -154,6 +154,12 @@ def flatten(path, lines):
         else:
             lines.append(os.path.join(ROOT, entry))
     return lines
+
+
+def design_files(lists=DESIGN_LISTS):
+    """Source files of the design lists, relative to the root."""
+    return [os.path.relpath(entry, ROOT) for path in lists for entry in flatten(path, [])
+            if not entry.startswith(("+", "-"))]
 
 
 def write_flist(folder, tb_list=TB_LIST):

@@ -20,15 +20,15 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import list_lines  # noqa: E402
+
 PROOF_LIST = "dv/formal/proofs.txt"
 
 
 def read_list(path):
     proofs = []
-    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
-        line = line.split("#", 1)[0].strip()
-        if not line:
-            continue
+    for number, line in list_lines(path):
         fields = line.split()
         if len(fields) != 4:
             sys.exit(f"{path}:{number}: expected name, sby file, task, budget")

@@ -110,6 +110,17 @@ def banner(name, description):
     ]
 
 
+def close_rom(lines):
+    """Close the case statement, its always block and the module."""
+    lines += [
+        "    endcase",
+        "  end",
+        "",
+        "endmodule",
+    ]
+    return "\n".join(lines) + "\n"
+
+
 def proto_rom():
     lines = banner("vl_proto_rom.v", "pulse-class prototypes h[k][t], Q2.14")
     lines += [
@@ -133,13 +144,7 @@ def proto_rom():
         for tap, value in enumerate(taps):
             index = pulse_class * TAP_COUNT + tap
             lines.append("      9'h%03X: rom_data <= %s;" % (index, hex16(value)))
-    lines += [
-        "    endcase",
-        "  end",
-        "",
-        "endmodule",
-    ]
-    return "\n".join(lines) + "\n"
+    return close_rom(lines)
 
 
 def sincos_rom():
@@ -163,13 +168,7 @@ def sincos_rom():
             "      10'h%03X: {rom_cos, rom_sin} <= {%s, %s};"
             % (index, hex16(cosine[index]), hex16(sine[index]))
         )
-    lines += [
-        "    endcase",
-        "  end",
-        "",
-        "endmodule",
-    ]
-    return "\n".join(lines) + "\n"
+    return close_rom(lines)
 
 
 def correction_rom():
@@ -186,14 +185,8 @@ def correction_rom():
     for pulse_class, value in enumerate(correction_table()):
         bits = int(np.array(value, dtype=np.float32).view(np.uint32))
         lines.append("      2'd%d:    rom_data = 32'h%08X;  // %.5f" % (pulse_class, bits, value))
-    lines += [
-        "      default: rom_data = 32'h00000000;",
-        "    endcase",
-        "  end",
-        "",
-        "endmodule",
-    ]
-    return "\n".join(lines) + "\n"
+    lines.append("      default: rom_data = 32'h00000000;")
+    return close_rom(lines)
 
 
 # ---------------------------------------------------------------------------

@@ -25,9 +25,12 @@ import shutil
 import subprocess
 import sys
 
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import design_files  # noqa: E402
+
 TABLE = "dv/mutants.tsv"
 DISPOSITIONS = "dv/mutants_disposition.tsv"
-DESIGN_LISTS = ("rtl/vl_top.f", "rtl/vl_models.f")
 HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy "
           "of the tree, never to the product.\n"
           "# id\tfile\tline\tkind\ttest\told\tnew\n")
@@ -238,16 +241,6 @@ def run(arguments):
     failed = counts["survived"] + counts["broken"]
     print(f"mutants: {counts['killed']} passed, {failed} failed, {counts['skipped']} skipped")
     return 0 if failed == 0 else 1
-
-
-def design_files():
-    files = []
-    for listing in DESIGN_LISTS:
-        for line in open(listing):
-            line = line.strip()
-            if line and not line.startswith(("+", "-", "//", "#")):
-                files.append(line)
-    return files
 
 
 def prove(arguments):

@@ -9,10 +9,10 @@ from newton_ref import (
     HISTORY, TARGET_DB, StepCheck, StepError, binary32_bits, candidate, from_binary32,
     gain_inverse, to_signed,
 )
-from readback import (
+from readback import MEMORY_ALIGNED, MEMORY_U, Readback
+from registers import (
     ADDR_ADP_CFG, ADDR_ADP_DELAY, ADDR_ADP_EREF, ADDR_ADP_GINV, ADDR_ADP_LAMBDA, ADDR_ADP_PREF,
-    ADDR_ADP_PTRIAL, ADDR_ADP_ETRIAL, ADDR_ADP_STAT, ADDR_STATE, MEMORY_ALIGNED, MEMORY_U,
-    Readback,
+    ADDR_ADP_PTRIAL, ADDR_ADP_ETRIAL, ADDR_ADP_STAT, ADDR_STATE,
 )
 
 # -----------------------------------------------------------------------------

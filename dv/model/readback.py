@@ -6,31 +6,15 @@ import bisect
 
 import numpy as np
 
-# -----------------------------------------------------------------------------
-# Addresses and fields
-# -----------------------------------------------------------------------------
-ADDR_MASK = 0xFFC
-ADDR_CTRL = 0x008
-ADDR_STATE = 0x028
-ADDR_ADP_CFG = 0x040
-ADDR_ADP_LAMBDA = 0x044
-ADDR_ADP_STAT = 0x054
-ADDR_ADP_EREF = 0x058
-ADDR_ADP_ETRIAL = 0x05C
-ADDR_ADP_GINV = 0x060
-ADDR_ADP_PREF = 0x064
-ADDR_ADP_PTRIAL = 0x068
-ADDR_ADP_DELAY = 0x06C
-ADDR_COEF_BASE = 0x400
-ADDR_CAP_ADDR = 0x800
-ADDR_CAP_DATA = 0x804
-ADDR_STEP_BASE = 0x900
-ADDR_STEP_END = 0xB00
+from registers import (
+    ADDR_ADP_CFG, ADDR_ADP_LAMBDA, ADDR_CAP_ADDR, ADDR_CAP_DATA, ADDR_COEF_BASE, ADDR_MASK,
+    ADDR_STEP_BASE, ADDR_STEP_END, COEF_BANK_STRIDE, COEF_STRIDE, PLAIN_REGISTERS, STEP_STRIDE,
+    merge, to_signed16,
+)
 
-COEF_BANK_STRIDE = 0x200
-COEF_STRIDE = 8
-STEP_STRIDE = 8
-CAP_ADDR_BITS = 0x3FFFF
+# -----------------------------------------------------------------------------
+# Fields
+# -----------------------------------------------------------------------------
 CAP_INDEX_MASK = 0xFFFF
 CAP_MEMORY_SHIFT = 16
 
@@ -38,21 +22,14 @@ MEMORY_U = 0
 MEMORY_RAW = 1
 MEMORY_ALIGNED = 2
 
-RESET_VALUES = {ADDR_ADP_CFG: 0x0CCD8000, ADDR_ADP_LAMBDA: 0x00008000, ADDR_CAP_ADDR: 0}
-STORED_BITS = {ADDR_ADP_CFG: 0xFFFFFFFF, ADDR_ADP_LAMBDA: 0x00FFFFFF, ADDR_CAP_ADDR: CAP_ADDR_BITS}
-
-
-def signed16(value):
-    value &= 0xFFFF
-    return value - 0x10000 if value & 0x8000 else value
-
-
-def strobe_mask(strobe):
-    return sum(0xFF << (8 * byte) for byte in range(4) if strobe >> byte & 1)
+# Registers whose writes are replayed
+REPLAYED = (ADDR_ADP_CFG, ADDR_ADP_LAMBDA, ADDR_CAP_ADDR)
+RESET_VALUES = {addr: PLAIN_REGISTERS[addr][1] for addr in REPLAYED}
+STORED_BITS = {addr: PLAIN_REGISTERS[addr][2] for addr in REPLAYED}
 
 
 def split_word(word):
-    return signed16(word), signed16(word >> 16)
+    return to_signed16(word), to_signed16(word >> 16)
 
 
 class Snapshot:
@@ -93,9 +70,8 @@ class Readback:
             return
         edges, values = self.register_writes[addr]
         old = values[-1] if values else RESET_VALUES[addr]
-        mask = strobe_mask(record.strobe)
         edges.append(record.edge)
-        values.append(((old & ~mask) | (record.data & mask)) & STORED_BITS[addr])
+        values.append(merge(old, record.data, record.strobe) & STORED_BITS[addr])
 
     def read(self, record):
         addr = record.addr & ADDR_MASK
@@ -168,8 +144,8 @@ class Readback:
         if missing:
             return None, missing
         words = [values[index] for index in range(size)]
-        return (np.array([signed16(word) for word in words], dtype=np.int64),
-                np.array([signed16(word >> 16) for word in words], dtype=np.int64)), []
+        return (np.array([to_signed16(word) for word in words], dtype=np.int64),
+                np.array([to_signed16(word >> 16) for word in words], dtype=np.int64)), []
 
     def step_image(self, first, last, columns):
         parts = {}

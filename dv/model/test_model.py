@@ -517,7 +517,7 @@ def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0, gi_offset=0,
     if edit_step:
         delta = edit_step(delta.copy())
     committed = identity_set(params.order, params.memory)
-    mu_reset = readback.RESET_VALUES[readback.ADDR_ADP_CFG] & 0xFFFF
+    mu_reset = readback.RESET_VALUES[registers.ADDR_ADP_CFG] & 0xFFFF
     written = newton_ref.candidate(*committed, delta, mu_reset, 0, params.order, params.memory)
 
     reads = []
