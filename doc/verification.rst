@@ -208,7 +208,10 @@ Record                          Meaning
                                 ``ADP_PTRIAL``, or ``reject`` when every capture since the
                                 previous ``N`` record was rejected, so that every
                                 ``ADP_GINV`` and ``ADP_DELAY`` read since then must hold
-                                the values of the last accepted check point
+                                the values of the last accepted check point, or ``held``
+                                after an accepted capture that the engine goes on from
+                                without becoming idle, whose last ``ADP_GINV`` and
+                                ``ADP_DELAY`` reads then stand for that check point
 ``P carrier_c f r``             carrier ``c`` of the stimulus, centre ``f`` in MHz and
                                 symbol rate ``r`` in Msym/s
 ``Y e i q``                     amplifier output at edge ``e``, I and Q as decimal reals
@@ -619,7 +622,17 @@ Test                Stimulus and checks
                     swapped in and ``ITER`` stays 1. ``ADP_GINV`` and ``ADP_DELAY`` are
                     read at every poll of both phases and with the engine idle after each,
                     and must hold the values of the step's capture (a ``reject`` check
-                    point after each phase).
+                    point after each phase). Then one iteration at ``CAPTURE_INTERVAL`` 4,
+                    with the receiver gain halved, below the reset ``GAIN_MIN``, for its
+                    reference and then its evaluation capture, and the phase and latency
+                    moved by 40 degrees and 2 samples from the capture before. The rejected
+                    reference capture must be retried as a reference capture with no trial,
+                    and of the counts and ``ADP_STAT`` only ``REJ_GAIN`` and the reason (6)
+                    may change. The evaluation capture must end in one rollback with both
+                    reasons 6 and ``h`` 1. From each accepted capture to the end of the
+                    rejection after it, ``ADP_GINV`` and ``ADP_DELAY`` must hold that
+                    capture's values, which are checked against the plant (a ``held`` and
+                    a ``reject`` check point).
 ``adapt_power``     One iteration. The stimulus drops by 3 dB once the trial is swapped in,
                     between the reference and the evaluation capture. The pair must be
                     repeated from the reference capture with the trial ended, ``ROLLBACK``
@@ -1172,6 +1185,8 @@ adc_valid gap in a reference capture        ``adapt_gap``
 CFR changed while the hold was released     ``adapt_gap``, ``adapt_release``
 adaptation on a non-default build           ``adapt_build``
 capture rejected: CORR, GAIN                ``adapt_reject``
+results kept through a rejected reference   ``adapt_reject``
+capture and a rejected evaluation capture
 pair repeated after a power change          ``adapt_power``
 step halvings at the cap                    ``adapt_halve``
 reset in capture, alignment, Gram build,    ``reset_adapt``

@@ -59,6 +59,8 @@ def check_segment(segment, params, readback=None):
     for point in segment.checkpoints:
         if point.kind == "reject":
             check_kept(segment, readback, point, previous, kept, result)
+        elif point.kind == "held":
+            kept = held_results(segment, readback, point, previous, result)
         else:
             kept = check_point(segment, params, readback, point, previous, result)
         previous = point.edge
@@ -123,6 +125,23 @@ def check_point(segment, params, readback, point, previous, result):
 # -----------------------------------------------------------------------------
 # Results kept through rejected captures
 # -----------------------------------------------------------------------------
+def held_results(segment, readback, point, previous, result):
+    """Results of an accepted capture whose memories could not be read, as read before the
+    check point, or None when a register was not read."""
+    where = "segment %d edge %d held" % (segment.index, point.edge)
+    ginv = readback.last_read(ADDR_ADP_GINV, point.edge, previous)
+    delay = readback.last_read(ADDR_ADP_DELAY, point.edge, previous)
+    missing = [name for name, value in (("ADP_GINV", ginv), ("ADP_DELAY", delay))
+               if value is None]
+    if missing:
+        result.uncovered.append((point.edge, "check point %s: %s not read since the previous "
+                                 "check point" % (where, ", ".join(missing))))
+        return None
+    result.lines.append("KEPT %s: ADP_GINV %08x and ADP_DELAY %08x taken as read"
+                        % (where, ginv, delay))
+    return KeptResults(ginv, delay, "the values read before edge %d" % point.edge)
+
+
 def check_kept(segment, readback, point, previous, kept, result):
     where = "segment %d edge %d reject" % (segment.index, point.edge)
     if kept is None:

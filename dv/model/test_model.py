@@ -506,9 +506,9 @@ def word(i, q):
 
 
 def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0, gi_offset=0, later=(),
-               delay=None):
-    """Trace of one check point. later holds (address, word) reads after it, which end
-    with an N reject record."""
+               delay=None, held=()):
+    """Trace of one check point. held holds (address, word) reads after it, which end with
+    an N held record, and later the reads after those, which end with an N reject record."""
     params = STEP_PARAMS
     u, y, gi = plant_capture(params.capture, 0.2)
     gi = (gi[0] + gi_offset, gi[1])
@@ -549,6 +549,13 @@ def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0, gi_offset=0,
         reads.append(value)
         edge += 3
     additions = {edge: ["N %d %s" % (edge, kind)]}
+    if held:
+        edge += 300
+        for addr, value in held:
+            steps.append((edge, "R", addr, 0, 0))
+            reads.append(value)
+            edge += 3
+        additions[edge] = ["N %d held" % edge]
     if later:
         edge += 300
         for addr, value in later:
@@ -651,6 +658,39 @@ def test_reject_check_point_before_any_capture_expects_reset_values(tmp_path):
         write_trace(path, segment, params, {"test": "reject", "slots": STEP_SLOTS},
                     additions={410: ["N 410 reject"]})
         assert check_trace.main([str(path), "--quiet"]) == code
+
+
+HELD_GINV = 0x1C402A10
+HELD_DELAY = 0x0000046B
+
+
+def test_held_check_point_replaces_the_kept_results(tmp_path, capsys):
+    held = [(0x060, HELD_GINV), (0x06C, HELD_DELAY)]
+    later = held * 2
+    path = step_trace(tmp_path, delay=REJECT_DELAY, held=held, later=later)
+    assert check_trace.main([path]) == 0
+    text = capsys.readouterr().out
+    assert "2 reads of ADP_GINV hold %08x" % HELD_GINV in text
+    assert "2 reads of ADP_DELAY hold %08x" % HELD_DELAY in text
+
+
+@pytest.mark.parametrize("changed", [0, 1])
+def test_held_check_point_finds_the_older_results(tmp_path, capsys, changed):
+    _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
+    held = [(0x060, HELD_GINV), (0x06C, HELD_DELAY)]
+    later = list(held)
+    later[changed] = ((0x060, word(*gi)), (0x06C, REJECT_DELAY))[changed]
+    path = step_trace(tmp_path, delay=REJECT_DELAY, held=held, later=later)
+    assert check_trace.main([path]) == 1
+    name = ("ADP_GINV", "ADP_DELAY")[changed]
+    assert "%s at segment 0" % name in capsys.readouterr().out
+
+
+def test_held_check_point_needs_its_reads(tmp_path):
+    held = [(0x060, HELD_GINV)]
+    later = [(0x060, HELD_GINV), (0x06C, HELD_DELAY)]
+    path = step_trace(tmp_path, delay=REJECT_DELAY, held=held, later=later)
+    assert check_trace.main([path, "--quiet"]) == 2
 
 
 def test_eval_check_point_compares_powers(tmp_path, capsys):

@@ -11,7 +11,7 @@ import numpy as np
 # -----------------------------------------------------------------------------
 INPUT_FIELDS = 5
 DAC_FIELDS = 4
-CHECKPOINT_KINDS = ("step", "eval", "reject")
+CHECKPOINT_KINDS = ("step", "eval", "reject", "held")
 OUTCOMES = ("accept", "rollback", "repeat")
 TARGET_OPS = ("<", "<=")
 SAMPLE_MIN = -32768

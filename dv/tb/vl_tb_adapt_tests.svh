@@ -526,6 +526,8 @@
     check_candidate(base_bank, halvings);
   endtask
 
+  int capture_offset = OPEN_END;
+
   // The u memory against the input slots (CFR inactive, so pass 2 passes
   // them through), the raw memory against the ADC samples the plant drove,
   // and the delay and gain against the plant's settings. The stimulus is
@@ -538,13 +540,6 @@
     int  offset_found = OPEN_END;
     int  base;
     bit  valid;
-    real gi_re = real'(shortint'(ginv[15:0])) / real'(GINV_ONE);
-    real gi_im = real'(shortint'(ginv[31:16])) / real'(GINV_ONE);
-    real gi_power = gi_re * gi_re + gi_im * gi_im;
-    real gain;
-    real phase;
-    real delay_seen = real'(shortint'(delay[15:0])) / real'(DELAY_ONE);
-    real delay_expected;
 
     if (!pulse_valid && edge_now() < MAX_EDGES) begin
       for (int start = 0; start + capture_u.size() <= monitor.slots; start += frame_length) begin
@@ -589,8 +584,21 @@
     end
     figure("raw_offset", $sformatf("%0d edges after the nominal cycle, frame start %0d",
                                    offset_found, frame));
+    capture_offset = offset_found;
+    check_results(ginv, delay, offset_found);
+  endfunction
 
-    delay_expected = 1.0 + plant.receiver.latency - real'(plant_delay) - real'(offset_found);
+  // ADP_DELAY and ADP_GINV against the plant settings the capture saw, the
+  // raw window starting offset edges after its nominal cycle
+  function void check_results(bit [31:0] ginv, bit [31:0] delay, int offset);
+    real gi_re = real'(shortint'(ginv[15:0])) / real'(GINV_ONE);
+    real gi_im = real'(shortint'(ginv[31:16])) / real'(GINV_ONE);
+    real gi_power = gi_re * gi_re + gi_im * gi_im;
+    real gain;
+    real phase;
+    real delay_seen = real'(shortint'(delay[15:0])) / real'(DELAY_ONE);
+    real delay_expected = 1.0 + plant.receiver.latency - real'(plant_delay) - real'(offset);
+
     figure("delay", $sformatf("ADP_DELAY %0.3f, plant %0.3f samples", delay_seen, delay_expected));
     if (delay_seen - delay_expected > DELAY_TOLERANCE ||
         delay_expected - delay_seen > DELAY_TOLERANCE)
@@ -1429,6 +1437,7 @@
   task test_adapt_reject();
     int        iter;
     bit [31:0] qual;
+    bit [31:0] qual_reset;
     plant_delay = KEPT_PLANT_DELAY;
     adapt_setup(ADAPT_SLOTS, 3000000);
     run_until(1000);
@@ -1460,6 +1469,7 @@
     plant_delay = PLANT_DELAY_RESET;
     reg_write(REG_CAP_CFG, 32'(plant_delay));
     reg_read(REG_CAP_QUAL, qual);
+    qual_reset = qual;
     qual[23:16] = 8'(REJECT_GAIN_MIN);
     reg_write(REG_CAP_QUAL, qual);
     reject_phase(REASON_GAIN, CNT_REJ_GAIN, "GAIN");
@@ -1467,6 +1477,168 @@
     expect_count(CNT_ITER, 1, "ITER with every capture after the step rejected");
     figure("kept", $sformatf("ADP_GINV %08x and ADP_DELAY %08x over %0d reads", kept_ginv,
                              kept_delay, kept_reads));
+
+    reg_write(REG_CAP_QUAL, qual_reset);
+    reject_trial();
+  endtask
+
+  // ==========================================================================
+  // adapt_reject: rejected reference and evaluation captures
+  // ==========================================================================
+  int reject_base[REASON_GAIN+1];
+
+  // Results of an accepted capture that the engine goes on from, so that its
+  // memories cannot be read. They are checked against the plant it saw, and
+  // the held record hands them to the model as the values to keep.
+  task read_held(string what);
+    reg_read(REG_ADP_GINV, kept_ginv);
+    reg_read(REG_ADP_DELAY, kept_delay);
+    figure({"held ", what}, $sformatf("ADP_GINV %08x ADP_DELAY %08x", kept_ginv, kept_delay));
+    check_results(kept_ginv, kept_delay, capture_offset);
+    run_slots(2);
+    trace_record($sformatf("N %0d held", edge_now()));
+  endtask
+
+  task mark_rejects();
+    for (int index = REASON_CLIP; index <= REASON_GAIN; index++)
+      read_count(CNT_REJ_CLIP + index - REASON_CLIP, reject_base[index]);
+  endtask
+
+  // Captures rejected since mark_rejects, by GAIN only
+  task gain_rejects(string what, output int added);
+    int count;
+    added = 0;
+    for (int index = REASON_CLIP; index <= REASON_GAIN; index++) begin
+      read_count(CNT_REJ_CLIP + index - REASON_CLIP, count);
+      if (index == REASON_GAIN) added = count - reject_base[index];
+      else if (count != reject_base[index])
+        tb_error($sformatf("reject counter of reason %0d moved from %0d to %0d in the %s phase",
+                           index, reject_base[index], count, what));
+    end
+  endtask
+
+  // A rejection may reach its counter before or after the registers would
+  // change, so the reads go on past the counter's latency.
+  task wait_rejection(string what);
+    int count = reject_base[REASON_GAIN];
+    int deadline = edge_now() + ITERATION_TIMEOUT;
+    while (count == reject_base[REASON_GAIN] && engine != ENGINE_IDLE &&
+           edge_now() < deadline && error_count == 0) begin
+      poll_for(STATE_POLL * 4);
+      read_count(CNT_REJ_GAIN, count);
+      read_kept(what);
+    end
+    if (count == reject_base[REASON_GAIN])
+      tb_error($sformatf("%s capture not rejected", what));
+    for (int index = 0; index < REJECT_READS_AFTER; index++) begin
+      poll_for(STATE_POLL * 16);
+      read_kept(what);
+    end
+  endtask
+
+  // The receiver gain drops below GAIN_MIN for the captures to be rejected,
+  // so that they are aligned in full before the rejection. Each capture also
+  // sees the receiver phase turned by REJECT_PHASE_TURN and its latency moved
+  // by REJECT_LATENCY against the capture kept.
+  task reject_trial();
+    int        rollbacks;
+    int        accepts;
+    int        restores;
+    int        captures;
+    int        builds;
+    int        added;
+    int        deadline;
+    bit [31:0] stat_before;
+    bit [31:0] stat;
+    bit [31:0] sched;
+    real       gain = plant.receiver.gain;
+
+    reg_read(REG_ADP_SCHED, sched);
+    sched[7:0] = 8'(REJECT_INTERVAL);
+    reg_write(REG_ADP_SCHED, sched);
+    reg_read(REG_ADP_STAT, stat_before);
+    read_count(CNT_ROLLBACK, rollbacks);
+    read_count(CNT_ACCEPT, accepts);
+    read_count(CNT_RESTORE, restores);
+    adapt_enable(1'b0);
+
+    // Gram capture accepted once its build is seen
+    wait_engine(ENGINE_GRAM, 2 * ITERATION_TIMEOUT, "adapt_reject Gram build");
+    poll_for(STATE_POLL * 8);
+    read_held("Gram");
+    captures = engine_entries[ENGINE_CAPTURE];
+    builds = engine_entries[ENGINE_GRAM];
+    mark_rejects();
+    reg_write(REG_STATUS, (32'h1 << ST_CAP_REJECT) | (32'h1 << ST_REJ_LIMIT));
+    plant.receiver.gain = gain * REJECT_GAIN_SCALE;
+    plant.receiver.phase_deg -= REJECT_PHASE_TURN;
+    plant.receiver.set_latency(plant.receiver.latency + REJECT_LATENCY);
+
+    // reference capture rejected and to be retried
+    wait_rejection("reference");
+    gain_rejects("reference", added);
+    if (added < 1) tb_error("REJ_GAIN did not move for the reference capture");
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_REASON+:4] != REASON_GAIN)
+      tb_error($sformatf("ADP_STAT reason %0d after a rejected reference capture, expected %0d",
+                         stat[STAT_REASON+:4], REASON_GAIN));
+    if (stat[STAT_TRIAL_REASON+:4] != stat_before[STAT_TRIAL_REASON+:4] ||
+        stat[STAT_HALVINGS+:4] != stat_before[STAT_HALVINGS+:4])
+      tb_error($sformatf("ADP_STAT %08x after a rejected reference capture, %08x before",
+                         stat, stat_before));
+    expect_status(ST_CAP_REJECT, 1'b1, "CAP_REJECT after a rejected reference capture");
+    expect_count(CNT_ROLLBACK, rollbacks, "ROLLBACK after a rejected reference capture");
+    expect_count(CNT_ACCEPT, accepts, "ACCEPT after a rejected reference capture");
+    expect_count(CNT_RESTORE, restores, "RESTORE after a rejected reference capture");
+    if (state_word[STATE_TRIAL]) tb_error("trial swapped in after a rejected reference capture");
+    run_slots(2);
+    trace_record($sformatf("N %0d reject", edge_now()));
+    figure("rejections_reference", $sformatf("%0d", added));
+    cover_hit("results kept through a rejected reference capture");
+
+    // retried as a reference capture, accepted, and the trial swapped in
+    plant.receiver.gain = gain;
+    wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_reject retried reference capture");
+    if (engine_entries[ENGINE_CAPTURE] != captures || engine_entries[ENGINE_GRAM] != builds)
+      tb_error("Gram capture or build after a rejected reference capture");
+    read_held("reference");
+    mark_rejects();
+    reg_write(REG_STATUS, (32'h1 << ST_CAP_REJECT) | (32'h1 << ST_ROLLBACK));
+    plant.receiver.gain = gain * REJECT_GAIN_SCALE;
+    plant.receiver.phase_deg += REJECT_PHASE_TURN;
+    plant.receiver.set_latency(plant.receiver.latency - REJECT_LATENCY);
+
+    // evaluation capture rejected, so the trial is rolled back
+    wait_rejection("evaluation");
+    deadline = edge_now() + ITERATION_TIMEOUT;
+    while (engine != ENGINE_IDLE && edge_now() < deadline && error_count == 0) begin
+      poll_for(STATE_POLL * 4);
+      read_kept("evaluation");
+    end
+    plant.receiver.gain = gain;
+    if (engine != ENGINE_IDLE) tb_error("engine not idle after the rejected evaluation capture");
+    gain_rejects("evaluation", added);
+    if (added != 1)
+      tb_error($sformatf("REJ_GAIN moved by %0d for one evaluation capture", added));
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_REASON+:4] != REASON_GAIN || stat[STAT_TRIAL_REASON+:4] != REASON_GAIN)
+      tb_error($sformatf({"ADP_STAT %08x after a rejected evaluation capture, expected both ",
+                          "reasons %0d"}, stat, REASON_GAIN));
+    if (stat[STAT_HALVINGS+:4] != stat_before[STAT_HALVINGS+:4] + 1)
+      tb_error($sformatf("h is %0d after a failed evaluation, %0d before",
+                         stat[STAT_HALVINGS+:4], stat_before[STAT_HALVINGS+:4]));
+    expect_status(ST_CAP_REJECT, 1'b1, "CAP_REJECT after a rejected evaluation capture");
+    expect_status(ST_ROLLBACK, 1'b1, "ROLLBACK after a rejected evaluation capture");
+    expect_count(CNT_ROLLBACK, rollbacks + 1, "ROLLBACK after a rejected evaluation capture");
+    expect_count(CNT_ACCEPT, accepts, "ACCEPT after a rejected evaluation capture");
+    expect_count(CNT_RESTORE, restores, "RESTORE after a rejected evaluation capture");
+    expect_status(ST_REJ_LIMIT, 1'b0, "REJ_LIMIT after single rejections");
+    read_kept("evaluation");
+    run_slots(2);
+    trace_record($sformatf("N %0d reject", edge_now()));
+    cover_hit("results kept through a rejected evaluation capture");
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_reject stop");
   endtask
 
   // ==========================================================================

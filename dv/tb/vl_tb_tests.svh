@@ -41,11 +41,19 @@ localparam int  COUNT_LATENCY     = 300;      // event to counter, at most
 // receiver gain of 0.71. The accepted capture before them is delayed 4
 // samples more than the GAIN captures, and the receiver phase then turns, so
 // that a rejected capture that wrote its own results would change both
-// ADP_DELAY and ADP_GINV.
+// ADP_DELAY and ADP_GINV. In the trial phases, half the receiver gain lies
+// below the reset GAIN_MIN of 0.5, and the latency and phase move between
+// the capture kept and the one rejected. CAPTURE_INTERVAL 4 leaves more than a
+// frame after a rejection or a trial swap for the plant to change before the
+// next capture.
 localparam int  REJECT_PLANT_DELAY = 98;
 localparam int  REJECT_GAIN_MIN    = 64;
 localparam int  KEPT_PLANT_DELAY   = 124;
 localparam real REJECT_PHASE_TURN  = 40.0;    // degrees
+localparam real REJECT_LATENCY     = 2.0;     // samples
+localparam real REJECT_GAIN_SCALE  = 0.5;     // receiver gain 0.355, below the reset GAIN_MIN
+localparam int  REJECT_INTERVAL    = 4;       // CAPTURE_INTERVAL of the trial phases
+localparam int  REJECT_READS_AFTER = 4;
 localparam real POWER_STEP_DB      = 3.0;
 localparam int  POWER_STEP_LEAD    = 64;      // slots from the trial swap to the frame start
 localparam int  HALVE_ROUNDS       = 10;
