@@ -913,6 +913,13 @@ Test                 Stimulus and checks
                      set. The testbench checks ``THR_RAISED``, ``UPDATE_PEND``, the bank and
                      the threshold in force after each command, and the check judges every
                      read against the model.
+``fsc_discarded``    Three carriers at a budget of 5.25 %, frames of 4,096. Three quiet frames
+                     at a threshold of 0xFFFF fill the window history with signal alone, then
+                     a loud frame at 8,000 decides a raise that a commit discards 100 edges
+                     after the decision. The first frame under the commit is about twice its
+                     raise level, and its window is over the level only with the discarded
+                     frame in the history, so ``THR_RAISED`` must be set and the threshold in
+                     force must rise by one step, which the testbench and the check both judge.
 ``fsc_build``        Short run with as many carriers as the build has, on a build of every
                      count from 1 to 8 carriers (``fsc_car1`` to ``fsc_car8``).
 ``fsc_papr``         The CFR targets on the standard layout: eight carriers of classes 1 and 2,

@@ -1220,6 +1220,138 @@
   endtask
 
   // ==========================================================================
+  // fsc_discarded: a discarded update keeps its frame in the window
+  // ==========================================================================
+  // Three quiet frames, at a threshold that no peak reaches, fill the window
+  // history with signal and no noise. A loud frame at a lower threshold then
+  // decides a raise that a commit discards after its decision edge. The frame
+  // measured from the commit on, at the normal threshold, is about twice its
+  // raise level on its own. Its window is far over the level with the loud
+  // frame in the history, and would be about half of it with the three quiet
+  // frames instead, so only the loud frame raises the threshold.
+  localparam int  HIST_LOG2     = 12;
+  localparam int  HIST_FRAMES   = 13;
+  localparam real HIST_RMS      = 0.15;
+  localparam int  HIST_QUIET    = 'hFFFF;
+  localparam int  HIST_LOUD     = 8000;
+  localparam int  HIST_THRESH   = 10000;
+  localparam int  HIST_BUDGET   = 3440;     // 5.25 %, with the reset FSC_GUARD
+  localparam int  HIST_THR_STEP = 64;
+  localparam int  HIST_THR_MAX  = 16000;
+  localparam int  HIST_FILL     = 3;        // quiet updates
+  localparam int  HIST_WRITE    = 100;      // threshold write after F'
+  localparam int  HIST_LATE     = 100;      // commit after the loud decision
+
+  // A threshold written after F' is loaded at the frame start after it, so
+  // the frame that ends at F' keeps its context and stays used
+  task fsc_history_thresh(int frame, int level);
+    cfr_cfg[15:0] = 16'(level);
+    fsc_write_at(REG_CFR_CFG, cfr_cfg, frame + fsc_frame_length + HIST_WRITE, "");
+  endtask
+
+  // STATE, STATUS and every SHARE after the decision on frame
+  task fsc_history_decided(int frame, bit raised, string what);
+    int        decision = frame + fsc_frame_length + FSC_DECIDE;
+    bit [31:0] state;
+    bit [31:0] status;
+    bit [31:0] share;
+    run_until(decision + EDGE_READ);
+    reg_read(REG_STATE, state);
+    reg_read(REG_STATUS, status);
+    for (int c = 0; c < fsc_carriers(); c++) reg_read(carrier_addr(c, CAR_SHARE), share);
+    if (!state[STATE_UPDATE_PEND])
+      tb_error($sformatf("%s: no update decided from frame %0d at edge %0d", what, frame,
+                         decision));
+    if (status[ST_THR_RAISED] != raised)
+      tb_error($sformatf("%s: STATUS.THR_RAISED %0d after the decision on frame %0d, expected %0d",
+                         what, status[ST_THR_RAISED], frame, raised));
+    reg_write(REG_STATUS, 32'h1 << ST_THR_RAISED);
+    tb_note($sformatf("%s: frame %0d judged at edge %0d, STATUS %08x", what, frame, decision,
+                      status));
+  endtask
+
+  // Bank, threshold and weights in force after the swap at frame start
+  task fsc_history_swapped(int frame, int level, string what);
+    bit [31:0] eff;
+    run_until(frame + FSC_POLL);
+    reg_read(REG_CFR_EFF, eff);
+    fsc_read_weights(fsc_weight);
+    if (int'(eff[15:0]) != level || int'(eff[EFF_BANK]) == pulse_bank || !eff[EFF_ACTIVE])
+      tb_error($sformatf("%s: CFR_EFF %08x from frame start %0d, expected threshold %0d, bank %0d",
+                         what, eff, frame, level, 1 - pulse_bank));
+    pulse_bank = eff[EFF_BANK];
+  endtask
+
+  task test_fsc_discarded();
+    int        frame;
+    int        command_edge;
+    int        apply_edge = -1;
+    int        slots = HIST_FRAMES << HIST_LOG2;
+    bit [31:0] state;
+    bit [31:0] status;
+    fsc_stream = new(stimulus_rng, HIST_RMS);
+    fsc_add(-30.0, 1, 1'b0, HIST_BUDGET);
+    fsc_add(0.0, 2, 1'b1, HIST_BUDGET);
+    fsc_add(30.0, 1, 1'b1, HIST_BUDGET);
+    fsc_start(slots);
+    if (fsc_carriers() < 3) begin
+      end_test("fsc_discarded needs three carriers");
+      return;
+    end
+
+    fsc_configure(HIST_LOG2, HIST_QUIET, 4, FSC_STEP, HIST_THR_STEP, HIST_THR_MAX);
+    for (int c = 0; c < 3; c++) fsc_write_carrier(c, 1'b1);
+    fsc_wait_offset(100);
+    fsc_commit(frame);
+
+    // quiet frames, each update applied two frames on
+    for (int update = 0; update < HIST_FILL; update++) begin
+      if (update == HIST_FILL - 1) fsc_history_thresh(frame, HIST_LOUD);
+      fsc_history_decided(frame, 1'b0, "quiet frame");
+      frame += 2 * fsc_frame_length;
+      fsc_history_swapped(frame, update == HIST_FILL - 1 ? HIST_LOUD : HIST_QUIET,
+                          "quiet update");
+    end
+
+    // loud frame, its raise discarded by a commit after the decision edge
+    fsc_history_thresh(frame, HIST_THRESH);
+    command_edge = frame + fsc_frame_length + FSC_DECIDE + HIST_LATE;
+    fsc_write_at(REG_CMD, 32'h1 << CMD_COMMIT, command_edge, "");
+    commit_pending = 1'b1;
+    while (apply_edge < 0) begin
+      run_slots(test_rng.range(8, 24));
+      reg_read(REG_STATE, state);
+      if (master.aborted) return;
+      if (state[STATE_UPDATE_PEND])
+        tb_error($sformatf("edge %0d: UPDATE_PEND set while a commit is pending",
+                           master.done_edge));
+      if (!state[STATE_COMMIT_PEND]) apply_edge = master.done_edge;
+      else if (master.done_edge > command_edge + COMMIT_READY_SLOTS + fsc_frame_length) begin
+        tb_error($sformatf("commit issued at edge %0d not applied by edge %0d", command_edge,
+                           master.done_edge));
+        return;
+      end
+    end
+    commit_pending = 1'b0;
+    frame = (apply_edge / fsc_frame_length) * fsc_frame_length;
+    tb_note($sformatf("commit issued at edge %0d applied at frame start %0d", command_edge,
+                      frame));
+    reg_read(REG_STATUS, status);
+    if (!status[ST_COMMIT_DONE] || !status[ST_THR_RAISED])
+      tb_error($sformatf("STATUS %08x after the commit that discarded a raise", status));
+    reg_write(REG_STATUS, (32'h1 << ST_COMMIT_DONE) | (32'h1 << ST_THR_RAISED));
+    fsc_history_swapped(frame, HIST_THRESH, "commit");
+
+    // the first frame under the commit raises through the loud frame alone
+    fsc_history_decided(frame, 1'b1, "frame after the commit");
+    frame += 2 * fsc_frame_length;
+    fsc_history_swapped(frame, HIST_THRESH + HIST_THR_STEP, "raising update");
+    figure("fsc_discarded", $sformatf("threshold in force %0d from frame start %0d",
+                                      HIST_THRESH + HIST_THR_STEP, frame));
+    run_until(slots);
+  endtask
+
+  // ==========================================================================
   // fsc_retune: one carrier retuned mid-capture and mid-frame
   // ==========================================================================
   // The command is given 2,200 slots into a frame of 8,192, while a Gram

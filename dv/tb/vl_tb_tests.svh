@@ -1521,6 +1521,7 @@ class vl_tests extends vl_env;
       "fsc_update_once": test_fsc_update_once();
       "fsc_sample_edge": test_fsc_sample_edge();
       "fsc_commit_edge": test_fsc_commit_edge();
+      "fsc_discarded": test_fsc_discarded();
       "fsc_retune":  test_fsc_retune();
       "fsc_build":   test_fsc_build();
       "fsc_papr":    test_fsc_papr();
