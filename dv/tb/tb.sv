@@ -2,18 +2,7 @@
 // tb.sv : top-level testbench for vl_top
 // ============================================================================
 
-`ifndef TB_NUM_CARRIERS
-`define TB_NUM_CARRIERS 8
-`endif
-`ifndef TB_DPD_ORDER
-`define TB_DPD_ORDER 7
-`endif
-`ifndef TB_DPD_MEMORY
-`define TB_DPD_MEMORY 4
-`endif
-`ifndef TB_CAP_DEPTH
-`define TB_CAP_DEPTH 4096
-`endif
+`include "vl_tb_build.svh"
 
 module tb;
   timeunit 1ns; timeprecision 1ps;

@@ -183,9 +183,8 @@
   // the specification allows. A decided update is discarded by the command.
   task fsc_commit(output int frame_start, input bit expect_discard = 1'b0);
     int        command_edge;
-    int        apply_edge = -1;
+    int        applied;
     int        expected[MAX_CARRIERS];
-    int        seen[MAX_CARRIERS];
     bit        new_valid = any_carrier_enabled();
     bit        old_bank;
     bit        pend_before;
@@ -208,21 +207,10 @@
     tb_note($sformatf("commit issued at edge %0d, UPDATE_PEND %0d before it", command_edge,
                       pend_before));
 
-    while (apply_edge < 0) begin
-      reg_read(REG_STATE, state);
-      if (master.aborted) return;
-      if (state[STATE_COMMIT_PEND] && state[STATE_UPDATE_PEND])
-        tb_error($sformatf("edge %0d: UPDATE_PEND set while a commit is pending",
-                           master.done_edge));
-      if (!state[STATE_COMMIT_PEND]) apply_edge = master.done_edge;
-      else if (master.done_edge > command_edge + COMMIT_READY_SLOTS + 2 * fsc_frame_length) begin
-        tb_error($sformatf("commit issued at edge %0d not applied by edge %0d", command_edge,
-                           master.done_edge));
-        return;
-      end else run_slots(test_rng.range(8, 24));
-    end
-    frame_start = (apply_edge / fsc_frame_length) * fsc_frame_length;
-    commit_pending = 1'b0;
+    fsc_commit_wait(command_edge, command_edge + COMMIT_READY_SLOTS + 2 * fsc_frame_length, "",
+                    applied);
+    if (applied < 0) return;
+    frame_start = applied;
     if (frame_start != fsc_next_frame(command_edge))
       tb_error($sformatf("commit issued at edge %0d applied at frame start %0d, expected %0d",
                          command_edge, frame_start, fsc_next_frame(command_edge)));
@@ -230,24 +218,7 @@
     tb_note($sformatf("commit applied at frame start %0d", frame_start));
 
     // registers, weights and bank in force
-    reg_check(REG_STATUS, 32'h1 << ST_COMMIT_DONE, 32'h1 << ST_COMMIT_DONE, "COMMIT_DONE");
-    reg_write(REG_STATUS, 32'h1 << ST_COMMIT_DONE);
-    fsc_read_weights(seen);
-    for (int c = 0; c < num_carriers; c++) begin
-      reg_check(carrier_addr(c, CAR_ACT_FREQ), sh_freq[c], '1, "ACT_FREQ");
-      reg_check(carrier_addr(c, CAR_ACT_CFG), sh_cfg[c], '1, "ACT_CFG");
-      reg_check(carrier_addr(c, CAR_ACT_BUDGET), sh_budget[c], '1, "ACT_BUDGET");
-      if (seen[c] != expected[c])
-        tb_error($sformatf("carrier %0d WEIGHT %0d after the commit, expected %0d (was %0d, %s)",
-                           c, seen[c], expected[c], fsc_weight[c],
-                           !sh_cfg[c][0] ? "disabled" :
-                           fsc_in_force[c] ? "kept" : "seeded"));
-      else if (sh_cfg[c][0] && !fsc_in_force[c]) cover_hit("weight seeded at a commit");
-      else if (sh_cfg[c][0]) cover_hit("weight kept at a commit");
-      fsc_in_force[c] = sh_cfg[c][0];
-      fsc_weight[c] = seen[c];
-    end
-    reg_read(REG_CFR_EFF, eff);
+    fsc_commit_readback("", 1'b0, expected, eff);
     if (eff[EFF_BANK] == old_bank)
       tb_error($sformatf("pulse bank %0d still in force after the commit", old_bank));
     if (eff[EFF_VALID] != new_valid || eff[EFF_ACTIVE] != new_valid)
@@ -256,13 +227,89 @@
     fsc_check_threshold(eff, "after the commit");
     pulse_bank = eff[EFF_BANK];
     pulse_valid = new_valid;
-    reg_read(REG_STATE, state);
+    fsc_commit_record(frame_start, eff, state);
     if (state[STATE_PULSE_VALID] != new_valid || state[STATE_PULSE_BANK] != eff[EFF_BANK])
       tb_error($sformatf("STATE %08x disagrees with CFR_EFF %08x after the commit", state, eff));
     if (state[STATE_UPDATE_PEND])
       tb_error($sformatf("edge %0d: UPDATE_PEND set right after the commit applied",
                          master.done_edge));
     if (!new_valid) monitor.exact_open(frame_start + FSC_TAIL);
+  endtask
+
+  // ==========================================================================
+  // Commit steps after the command write
+  // ==========================================================================
+  // The plain commit above and the parts of fsc_commit_edge share these. A
+  // part names itself in what, and also checks and clears STATUS.THR_RAISED.
+  // A plain commit passes an empty what and counts the weight covers.
+
+  // Polls STATE until the commit issued at command_edge applies, no later
+  // than edge limit. Returns the frame start it applied at, or -1 after an
+  // abort or a time-out.
+  task fsc_commit_wait(int command_edge, int limit, string what, output int frame_start);
+    int        apply_edge = -1;
+    bit [31:0] state;
+
+    frame_start = -1;
+    while (apply_edge < 0) begin
+      reg_read(REG_STATE, state);
+      if (master.aborted) return;
+      if (state[STATE_COMMIT_PEND] && state[STATE_UPDATE_PEND])
+        tb_error($sformatf("edge %0d: UPDATE_PEND set while a commit is pending",
+                           master.done_edge));
+      if (!state[STATE_COMMIT_PEND]) apply_edge = master.done_edge;
+      else if (master.done_edge > limit) begin
+        tb_error($sformatf("%scommit issued at edge %0d not applied by edge %0d",
+                           what == "" ? "" : {what, ": "}, command_edge, master.done_edge));
+        return;
+      end else run_slots(test_rng.range(8, 24));
+    end
+    frame_start = (apply_edge / fsc_frame_length) * fsc_frame_length;
+    commit_pending = 1'b0;
+  endtask
+
+  // STATUS, active carrier registers and weights after the commit applied,
+  // and CFR_EFF for the caller to check
+  task fsc_commit_readback(string what, bit raised, int expected[MAX_CARRIERS],
+                           output bit [31:0] eff);
+    int seen[MAX_CARRIERS];
+    bit plain = (what == "");
+
+    reg_check(REG_STATUS, 32'h1 << ST_COMMIT_DONE, 32'h1 << ST_COMMIT_DONE, "COMMIT_DONE");
+    if (plain) begin
+      reg_write(REG_STATUS, 32'h1 << ST_COMMIT_DONE);
+    end else begin
+      reg_check(REG_STATUS, 32'(raised) << ST_THR_RAISED, 32'h1 << ST_THR_RAISED,
+                {"THR_RAISED ", what});
+      reg_write(REG_STATUS, (32'h1 << ST_COMMIT_DONE) | (32'h1 << ST_THR_RAISED));
+    end
+
+    fsc_read_weights(seen);
+    for (int c = 0; c < num_carriers; c++) begin
+      reg_check(carrier_addr(c, CAR_ACT_FREQ), sh_freq[c], '1, "ACT_FREQ");
+      reg_check(carrier_addr(c, CAR_ACT_CFG), sh_cfg[c], '1, "ACT_CFG");
+      reg_check(carrier_addr(c, CAR_ACT_BUDGET), sh_budget[c], '1, "ACT_BUDGET");
+      if (seen[c] != expected[c]) begin
+        if (plain)
+          tb_error($sformatf("carrier %0d WEIGHT %0d after the commit, expected %0d (was %0d, %s)",
+                             c, seen[c], expected[c], fsc_weight[c],
+                             !sh_cfg[c][0] ? "disabled" :
+                             fsc_in_force[c] ? "kept" : "seeded"));
+        else
+          tb_error($sformatf("%s: carrier %0d WEIGHT %0d after the commit, expected %0d", what,
+                             c, seen[c], expected[c]));
+      end else if (plain && sh_cfg[c][0]) begin
+        cover_hit(fsc_in_force[c] ? "weight kept at a commit" : "weight seeded at a commit");
+      end
+      fsc_in_force[c] = sh_cfg[c][0];
+      fsc_weight[c] = seen[c];
+    end
+    reg_read(REG_CFR_EFF, eff);
+  endtask
+
+  // STATE after the commit applied, and the state that the polls start from
+  task fsc_commit_record(int frame_start, bit [31:0] eff, output bit [31:0] state);
+    reg_read(REG_STATE, state);
     fsc_eff = eff;
     fsc_state = state;
     fsc_last_apply = frame_start;
@@ -1064,9 +1111,8 @@
   task fsc_commit_at(int command_edge, int decision, bit update_applies, bit raised,
                      string what, output int frame_start);
     int        expected[MAX_CARRIERS];
-    int        seen[MAX_CARRIERS];
     int        kept[MAX_CARRIERS];
-    int        apply_edge = -1;
+    int        applied;
     int        raises = update_applies ? 1 : 0;
     int        bank = update_applies ? 1 - pulse_bank : pulse_bank;
     bit [31:0] state;
@@ -1110,44 +1156,18 @@
     fsc_commit_weights(expected);
 
     // commit applied at a later frame start, within its bound
-    while (apply_edge < 0) begin
-      run_slots(test_rng.range(8, 24));
-      reg_read(REG_STATE, state);
-      if (master.aborted) return;
-      if (state[STATE_COMMIT_PEND] && state[STATE_UPDATE_PEND])
-        tb_error($sformatf("edge %0d: UPDATE_PEND set while a commit is pending",
-                           master.done_edge));
-      if (!state[STATE_COMMIT_PEND]) apply_edge = master.done_edge;
-      else if (master.done_edge > command_edge + COMMIT_READY_SLOTS + fsc_frame_length) begin
-        tb_error($sformatf("%s: commit issued at edge %0d not applied by edge %0d", what,
-                           command_edge, master.done_edge));
-        return;
-      end
-    end
-    frame_start = (apply_edge / fsc_frame_length) * fsc_frame_length;
-    commit_pending = 1'b0;
+    run_slots(test_rng.range(8, 24));
+    fsc_commit_wait(command_edge, command_edge + COMMIT_READY_SLOTS + fsc_frame_length, what,
+                    applied);
+    if (applied < 0) return;
+    frame_start = applied;
     if (frame_start <= command_edge)
       tb_error($sformatf("%s: commit issued at edge %0d applied at frame start %0d", what,
                          command_edge, frame_start));
     tb_note($sformatf("%s: commit applied at frame start %0d", what, frame_start));
 
     // registers, weights, bank and threshold in force
-    reg_check(REG_STATUS, 32'h1 << ST_COMMIT_DONE, 32'h1 << ST_COMMIT_DONE, "COMMIT_DONE");
-    reg_check(REG_STATUS, 32'(raised) << ST_THR_RAISED, 32'h1 << ST_THR_RAISED,
-              {"THR_RAISED ", what});
-    reg_write(REG_STATUS, (32'h1 << ST_COMMIT_DONE) | (32'h1 << ST_THR_RAISED));
-    fsc_read_weights(seen);
-    for (int c = 0; c < num_carriers; c++) begin
-      reg_check(carrier_addr(c, CAR_ACT_FREQ), sh_freq[c], '1, "ACT_FREQ");
-      reg_check(carrier_addr(c, CAR_ACT_CFG), sh_cfg[c], '1, "ACT_CFG");
-      reg_check(carrier_addr(c, CAR_ACT_BUDGET), sh_budget[c], '1, "ACT_BUDGET");
-      if (seen[c] != expected[c])
-        tb_error($sformatf("%s: carrier %0d WEIGHT %0d after the commit, expected %0d", what, c,
-                           seen[c], expected[c]));
-      fsc_in_force[c] = sh_cfg[c][0];
-      fsc_weight[c] = seen[c];
-    end
-    reg_read(REG_CFR_EFF, eff);
+    fsc_commit_readback(what, raised, expected, eff);
     if (eff[EFF_BANK] == pulse_bank || !eff[EFF_VALID] || !eff[EFF_ACTIVE])
       tb_error($sformatf("%s: CFR_EFF %08x after the commit, bank %0d expected", what, eff,
                          1 - pulse_bank));
@@ -1155,14 +1175,9 @@
       tb_error($sformatf("%s: threshold in force %0d after the commit, expected %0d", what,
                          eff[15:0], fsc_thresh + fsc_raises * fsc_thr_step));
     pulse_bank = 1 - pulse_bank;
-    reg_read(REG_STATE, state);
+    fsc_commit_record(frame_start, eff, state);
     if (state[STATE_UPDATE_PEND])
       tb_error($sformatf("%s: UPDATE_PEND set right after the commit applied", what));
-    fsc_eff = eff;
-    fsc_state = state;
-    fsc_last_apply = frame_start;
-    fsc_poll_first = edge_now();
-    fsc_poll_last = edge_now();
   endtask
 
   task test_fsc_commit_edge();

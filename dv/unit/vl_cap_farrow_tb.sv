@@ -1,19 +1,19 @@
 // ============================================================================
 // vl_cap_farrow_tb.sv : unit testbench of the interpolation pass
 // ============================================================================
+
+`include "vl_tb_build.svh"
+
 module vl_cap_farrow_tb;
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int CAP_DEPTH = 4096;
+  localparam int CAP_DEPTH = `TB_CAP_DEPTH;
 
   `include "vl_defs.vh"
 
   // ---------------------------------------------------------------------------
   // Timing and sizes
   // ---------------------------------------------------------------------------
-  localparam realtime CLK_LOW = 1.041ns;
-  localparam realtime CLK_HIGH = 1.042ns;
-
   localparam int TB_WORDS = CAP_DEPTH + VL_CAP_HIST;
   localparam int TB_MEM_WORDS = 1 << VL_CAP_AW;
   localparam int TB_TAPS = 4;
@@ -47,13 +47,9 @@ module vl_cap_farrow_tb;
   // ---------------------------------------------------------------------------
   // Clock and unit under test
   // ---------------------------------------------------------------------------
-  logic clk = 1'b0;
-  logic rst_n;
+  `include "vl_unit_tb.svh"
 
-  always begin
-    #CLK_LOW clk = 1'b1;
-    #CLK_HIGH clk = 1'b0;
-  end
+  logic rst_n;
 
   logic        farrow_start;
   logic [13:0] farrow_f_first;
@@ -468,15 +464,6 @@ module vl_cap_farrow_tb;
     rst_n <= 1'b1;
     @(posedge clk);
   endtask
-
-  function automatic void tb_result(string name, bit ok, string detail);
-    if (ok) begin
-      $display("TEST %s PASS", name);
-    end else begin
-      $error("%s: %s", name, detail);
-      $display("TEST %s FAIL", name);
-    end
-  endfunction
 
   initial begin
     rst_n = 1'b0;

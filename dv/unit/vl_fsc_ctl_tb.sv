@@ -12,9 +12,6 @@ module vl_fsc_ctl_tb;
   // ---------------------------------------------------------------------------
   // Sizes and bounds
   // ---------------------------------------------------------------------------
-  localparam realtime CLK_LOW = 1.041ns;
-  localparam realtime CLK_HIGH = 1.042ns;
-
   localparam int TB_MAX = VL_MAX_CARRIERS;
   localparam int TB_ACC_W = VL_FSC_ACC_W;
   localparam int TB_DONE_BOUND = 1024;
@@ -26,13 +23,9 @@ module vl_fsc_ctl_tb;
   // ---------------------------------------------------------------------------
   // Clock and reset
   // ---------------------------------------------------------------------------
-  logic clk = 1'b0;
-  logic rst_n;
+  `include "vl_unit_tb.svh"
 
-  always begin
-    #CLK_LOW clk = 1'b1;
-    #CLK_HIGH clk = 1'b0;
-  end
+  logic rst_n;
 
   // ---------------------------------------------------------------------------
   // Inputs shared by the three builds
@@ -126,14 +119,9 @@ module vl_fsc_ctl_tb;
   int    max_latency = 0;
 
   task automatic report(string name, bit ok, string detail);
-    if (ok) begin
-      passed++;
-      $display("TEST %s PASS", name);
-    end else begin
-      failed++;
-      $error("%s: %s", name, detail);
-      $display("TEST %s FAIL", name);
-    end
+    if (ok) passed++;
+    else failed++;
+    tb_result(name, ok, detail);
   endtask
 
   task automatic close_group();

@@ -1,5 +1,6 @@
 -f rtl/vl_top.f
 -f rtl/vl_models.f
++incdir+dv/unit
 dv/checkers/vl_axis_chk.sv
 dv/checkers/vl_apb_chk.sv
 dv/checkers/vl_pk_chk.sv

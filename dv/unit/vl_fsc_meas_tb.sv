@@ -11,9 +11,6 @@ module vl_fsc_meas_tb;
   // ---------------------------------------------------------------------------
   // Timing and sizes
   // ---------------------------------------------------------------------------
-  localparam realtime CLK_LOW = 1.041ns;
-  localparam realtime CLK_HIGH = 1.042ns;
-
   // Slot s is at the pass-2 output in the cycle that ends with edge s + 401.
   localparam int TB_LEAD = VL_CAP_LEAD + 1;
   localparam int TB_DONE_LIMIT = VL_CAP_LEAD + 256;
@@ -33,13 +30,9 @@ module vl_fsc_meas_tb;
   // ---------------------------------------------------------------------------
   // Clock and unit under test
   // ---------------------------------------------------------------------------
-  logic clk = 1'b0;
-  logic rst_n;
+  `include "vl_unit_tb.svh"
 
-  always begin
-    #CLK_LOW clk = 1'b1;
-    #CLK_HIGH clk = 1'b0;
-  end
+  logic rst_n;
 
   logic                       seq_frame_start;
   logic [                4:0] reg_frame_log2;
@@ -434,15 +427,6 @@ module vl_fsc_meas_tb;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  function automatic void tb_result(string name, bit ok, string detail);
-    if (ok) begin
-      $display("TEST %s PASS", name);
-    end else begin
-      $error("%s: %s", name, detail);
-      $display("TEST %s FAIL", name);
-    end
-  endfunction
-
   int reset_pending;
 
   initial begin

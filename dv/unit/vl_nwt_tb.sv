@@ -2,15 +2,7 @@
 // vl_nwt_tb.sv : unit testbench of the Newton engine
 // ============================================================================
 
-`ifndef TB_DPD_ORDER
-`define TB_DPD_ORDER 7
-`endif
-`ifndef TB_DPD_MEMORY
-`define TB_DPD_MEMORY 4
-`endif
-`ifndef TB_CAP_DEPTH
-`define TB_CAP_DEPTH 4096
-`endif
+`include "vl_tb_build.svh"
 
 module vl_nwt_tb;
   timeunit 1ns; timeprecision 1ps;
@@ -24,9 +16,6 @@ module vl_nwt_tb;
   // ---------------------------------------------------------------------------
   // Sizes and bounds
   // ---------------------------------------------------------------------------
-  localparam realtime CLK_LOW = 1.041ns;
-  localparam realtime CLK_HIGH = 1.042ns;
-
   localparam int TB_COLS = DPD_ORDER * DPD_MEMORY;
   localparam int TB_ENTRIES = TB_COLS * (TB_COLS + 1) / 2 + TB_COLS;
   localparam int TB_PASSES = (TB_ENTRIES + VL_NWT_MACS - 1) / VL_NWT_MACS;
@@ -59,13 +48,9 @@ module vl_nwt_tb;
   // ---------------------------------------------------------------------------
   // Clock and reset
   // ---------------------------------------------------------------------------
-  logic clk = 1'b0;
-  logic rst_n;
+  `include "vl_unit_tb.svh"
 
-  always begin
-    #CLK_LOW clk = 1'b1;
-    #CLK_HIGH clk = 1'b0;
-  end
+  logic rst_n;
 
   // ---------------------------------------------------------------------------
   // Engine
@@ -201,14 +186,9 @@ module vl_nwt_tb;
   int failed = 0;
 
   task automatic report(string name, bit ok, string detail);
-    if (ok) begin
-      passed++;
-      $display("TEST %s PASS", name);
-    end else begin
-      failed++;
-      $error("%s: %s", name, detail);
-      $display("TEST %s FAIL", name);
-    end
+    if (ok) passed++;
+    else failed++;
+    tb_result(name, ok, detail);
   endtask
 
   task automatic fill_zero();

@@ -1,18 +1,8 @@
 // ============================================================================
 // vl_reg_bits_tb.sv : register bits stored and returned by vl_reg
 // ============================================================================
-`ifndef TB_NUM_CARRIERS
-`define TB_NUM_CARRIERS 8
-`endif
-`ifndef TB_DPD_ORDER
-`define TB_DPD_ORDER 7
-`endif
-`ifndef TB_DPD_MEMORY
-`define TB_DPD_MEMORY 4
-`endif
-`ifndef TB_CAP_DEPTH
-`define TB_CAP_DEPTH 4096
-`endif
+
+`include "vl_tb_build.svh"
 
 module vl_reg_bits_tb;
   timeunit 1ns; timeprecision 1ps;
@@ -28,13 +18,9 @@ module vl_reg_bits_tb;
   // ---------------------------------------------------------------------------
   // Clock and unit under test
   // ---------------------------------------------------------------------------
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  `include "vl_unit_tb.svh"
 
-  always begin
-    #1.041ns clk = 1'b1;
-    #1.042ns clk = 1'b0;
-  end
+  logic rst_n = 1'b0;
 
   logic        psel = 1'b0;
   logic        penable = 1'b0;
