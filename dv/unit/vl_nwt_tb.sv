@@ -299,7 +299,7 @@ module vl_nwt_tb;
     // half that of the first candidate, within the two roundings.
     begin
       logic [31:0] first[1 << VL_COEF_AW];
-      int          off = 0;
+      automatic int off = 0;
       first = written_data;
       seq_step_halvings = 4'd1;
       run_step(1'b1);
@@ -307,9 +307,9 @@ module vl_nwt_tb;
       for (int index = 0; index < (1 << VL_COEF_AW); index++) begin
         if (!column_index(index)) continue;
         for (int part = 0; part < 2; part++) begin
-          int base = (index == 0 && part == 0) ? int'(TB_A_ONE) : 0;
-          int full = int'($signed(first[index][16*part+:16])) - base;
-          int half = int'($signed(written_data[index][16*part+:16])) - base;
+          automatic int base = (index == 0 && part == 0) ? int'(TB_A_ONE) : 0;
+          automatic int full = int'($signed(first[index][16*part+:16])) - base;
+          automatic int half = int'($signed(written_data[index][16*part+:16])) - base;
           if (2 * half - full > 2 || full - 2 * half > 2) off++;
         end
       end
