@@ -24,15 +24,47 @@ include syn/libs.mk
 all: lint test elab
 
 # ----------------------------------------------------------------------------
-# Lint
+# Lint of every shipped build
 # ----------------------------------------------------------------------------
-lint: lint-verilator lint-slang
+# The builds are the default, every parameter set of the test list and both
+# ends of each range of the specification, NUM_CARRIERS=8 being the default.
+# LINT_BUILD names one build as NAME=value words joined by commas, so one
+# tool on one build runs as make lint-slang LINT_BUILD=DPD_ORDER=3. JOBS
+# builds run side by side, and a build passes when both tools pass.
+comma       := ,
+LINT_ENDS   := NUM_CARRIERS=1 DPD_ORDER=3 DPD_ORDER=9 DPD_MEMORY=1 DPD_MEMORY=6 \
+               CAP_DEPTH=1024 CAP_DEPTH=8192
+LINT_BUILD  ?= default
+LINT_PARAMS  = $(filter-out default,$(subst $(comma), ,$(LINT_BUILD)))
+LINT_LOG     = $(BUILD)/lint/$(subst $(comma),_,$(subst =,,$(LINT_BUILD)))
+
+lint:
+	@rm -rf $(BUILD)/lint
+	@mkdir -p $(BUILD)/lint
+	@start=$$(date +%s); \
+	tested=$$($(PYTHON) dv/run_tests.py --list $(TESTS) --builds) || exit 1; \
+	printf '%s\n' default $$tested $(LINT_ENDS) | sort -u >$(BUILD)/lint/builds.txt; \
+	touch $(BUILD)/lint/failed.txt; \
+	xargs -P $(JOBS) -I {} sh -c '$(MAKE) --no-print-directory -k lint-verilator lint-slang \
+	    LINT_BUILD=$$1 || echo $$1 >>$(BUILD)/lint/failed.txt' lint {} <$(BUILD)/lint/builds.txt || exit 1; \
+	builds=$$(wc -l <$(BUILD)/lint/builds.txt); \
+	failed=$$(wc -l <$(BUILD)/lint/failed.txt); \
+	echo "lint: $$((builds - failed)) passed, $$failed failed, $$(( $$(date +%s) - start )) s"; \
+	[ $$failed -eq 0 ]
 
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) rtl/vl_lint.vlt -f $(RTL_F) -f $(MODEL_F)
+	@mkdir -p $(BUILD)/lint
+	@verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(LINT_PARAMS)) \
+	    rtl/vl_lint.vlt -f $(RTL_F) -f $(MODEL_F) >$(LINT_LOG).verilator.log 2>&1 \
+	  && echo "$(LINT_BUILD): Verilator passed" \
+	  || { cat $(LINT_LOG).verilator.log; echo "$(LINT_BUILD): Verilator failed"; exit 1; }
 
 lint-slang:
-	slang --top $(TOP) -Wextra -Werror -f $(RTL_F) -f $(MODEL_F)
+	@mkdir -p $(BUILD)/lint
+	@slang --top $(TOP) -Wextra -Werror $(addprefix -G ,$(LINT_PARAMS)) \
+	    -f $(RTL_F) -f $(MODEL_F) >$(LINT_LOG).slang.log 2>&1 \
+	  && echo "$(LINT_BUILD): slang passed" \
+	  || { cat $(LINT_LOG).slang.log; echo "$(LINT_BUILD): slang failed"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net

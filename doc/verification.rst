@@ -1350,6 +1350,13 @@ the summary lines of every step. A step that exits nonzero without a counted
 failure counts as one failure, so a step that cannot run fails. ``make
 targets``, ``synth``, ``gls``, ``xstart`` and ``pnr`` run outside CI.
 
+``make lint`` runs Verilator ``-Wall`` and slang on every build that the
+tests run, which are the distinct parameter sets of ``dv/cases/tests.txt``
+with the default among them, and on both ends of each parameter range of the
+interface specification, section 1.1. A warning from either tool fails its
+build, and the step ends with one line ``lint: N passed, N failed`` that
+counts builds.
+
 The long target runs are listed in ``dv/cases/targets.txt`` in the same
 format. They take millions of cycles each and are run by the same runner with
 ``--list dv/cases/targets.txt``.

@@ -420,7 +420,16 @@ def main():
     parser.add_argument("--known", default=os.path.join("dv", "cases", "known_failures.txt"),
                         help="tests that fail for a listed reason")
     parser.add_argument("--costs", default=COSTS, help="CPU seconds of each test, for the order")
+    parser.add_argument("--builds", action="store_true",
+                        help="print the distinct parameter sets of the list, one a line as "
+                             "NAME=value words joined by commas or default, and exit")
     arguments = parser.parse_args()
+    if arguments.builds:
+        os.chdir(ROOT)
+        builds = {",".join(f"{key}={value}" for key, value in sorted(test.parameters.items()))
+                  for test in read_list(arguments.list)}
+        print("\n".join(sorted(build or "default" for build in builds)))
+        return
     if not arguments.verilator and not arguments.sim:
         parser.error("give --sim TEMPLATE, --verilator or both")
     if arguments.coverage and not arguments.verilator:
