@@ -622,6 +622,12 @@ Code  Name        Condition
 6     GAIN        ``|G|`` outside ``GAIN_MIN/64 .. GAIN_MAX/64``
 ====  ==========  ===========================================================
 
+The fields of ``CAP_CFG`` and ``CAP_QUAL`` are sampled once for each capture,
+at edge ``F + 401``, and are held until the capture is accepted or rejected. A
+write that completes at edge ``F + 400`` or earlier applies to the capture of
+frame start ``F``. A write that completes later applies first to the next
+capture.
+
 7.2 Alignment and gain
 ----------------------
 
@@ -820,12 +826,30 @@ or reference capture is retried at the next permitted frame start, and a
 rejected reference capture releases the CFR hold until that retry starts. A
 rejected evaluation capture fails the evaluation: the trial is rolled back
 and both reason codes are reported in ``ADP_STAT``. More than
-``REJECT_LIMIT`` consecutive rejections set ``REJ_LIMIT``.
+``REJECT_LIMIT`` consecutive rejections set ``REJ_LIMIT``, and the retries go
+on.
+
+An accepted reference capture writes its ``E`` and ``P`` into ``ADP_EREF`` and
+``ADP_PREF``, and an accepted evaluation capture writes them into
+``ADP_ETRIAL`` and ``ADP_PTRIAL``. No other capture writes these registers. A
+rejected capture, a Gram capture and a capture discarded after a mode change
+leave all four as they were, so after a rejected evaluation capture
+``ADP_ETRIAL`` and ``ADP_PTRIAL`` still hold the last accepted evaluation
+capture.
 
 Every restore of the committed set is counted once. A judged rollback and a
 failed evaluation count in ``ROLLBACK``, set ``STATUS.ROLLBACK`` and
 increment ``h``. A pair repeated for a drive change and a trial ended by a
 mode change (section 7.6) count in ``RESTORE`` and leave ``h`` as it is.
+
+An iteration finishes at exactly one of these events: an accepted trial, a
+judged rollback, a failed evaluation, a failed solve, or the end of a
+candidate write with ``STEP_ONLY`` set. ``ITER`` and ``STATUS.ITER_DONE``
+advance once at that event, at the same edge as the ``ACCEPT``, ``ROLLBACK``
+or ``SOLVE_FAIL`` count that it makes. A pair repeated for a drive change, a
+rejected Gram or reference capture (also past ``REJECT_LIMIT``) and, with
+``STEP_ONLY`` clear, a candidate written anew after a rollback finish no
+iteration.
 
 7.6 Mode changes
 ----------------
@@ -836,7 +860,8 @@ in ``RESTORE``. The engine
 reports idle only after that. A capture or Newton step already running is
 completed first and its result discarded, so the engine can take up to the
 length of a capture plus a Newton step to report idle. A rejection or solve
-failure of such discarded work is still counted. After a carrier commit, adaptation resumes by
+failure of such discarded work is still counted, but the abandoned iteration
+does not advance ``ITER``. After a carrier commit, adaptation resumes by
 itself ``FREEZE_FRAMES`` frames after the pulse bank swap, with a fresh Gram
 capture. Requests that meet in one cycle are ordered: freeze rollback, then
 accept or rollback, then trial swap, then host swap.
