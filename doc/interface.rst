@@ -814,7 +814,9 @@ and stays idle until ``ADAPT_EN`` is cleared and set again. With
 ``STEP_ONLY`` set, an iteration ends after step 2: the candidate stays in the
 free bank, no evaluation pair is run, and the capture memories still hold the
 capture the step was solved from, so the step can be checked against a
-reference.
+reference. ``STEP_ONLY`` is read at the edge that ends the Newton step and
+``ADAPT_CONT`` at the edge that finishes the iteration, so a write during an
+iteration decides how that iteration ends.
 
 The engine state reads in ``STATE.ENGINE`` as 0 idle, 1 waiting for a
 capture slot, 2 capturing, 3 aligning, 4 building the Gram matrix, 5 solving,
@@ -827,7 +829,8 @@ rejected reference capture releases the CFR hold until that retry starts. A
 rejected evaluation capture fails the evaluation: the trial is rolled back
 and both reason codes are reported in ``ADP_STAT``. More than
 ``REJECT_LIMIT`` consecutive rejections set ``REJ_LIMIT``, and the retries go
-on.
+on. The trial reason in ``ADP_STAT`` bits 7 to 4 holds the reason of the
+last failed evaluation until reset, and an accepted trial does not clear it.
 
 An accepted reference capture writes its ``E`` and ``P`` into ``ADP_EREF`` and
 ``ADP_PREF``, and an accepted evaluation capture writes them into
