@@ -974,11 +974,12 @@ Case                Stimulus and checks
                     fail: ``nwt_done`` and ``nwt_fail`` pulse together once within the cycle
                     bound, and no coefficient is written.
 ``random_capture``  Random ``u`` and ``y`` with ``gi`` of one. ``nwt_done`` without ``nwt_fail``,
-                    exactly ``K*M`` writes, each index once, none to the committed bank.
+                    exactly ``K*M`` writes, each once to an index ``8*(k-1)+m`` of the build,
+                    none to the committed bank.
 ``kept_step``       Right after ``random_capture``, a start with ``seq_nwt_reuse`` and ``h`` of 1.
-                    ``nwt_done`` within ``K*M + 32`` cycles, no capture read, ``K*M`` writes, and
-                    every coefficient less its committed value half that of the first
-                    candidate, within 2 LSB.
+                    ``nwt_done`` within ``K*M + 32`` cycles, no capture read, ``K*M`` writes as
+                    in ``random_capture``, and every coefficient less its committed value half
+                    that of the first candidate, within 2 LSB.
 ==================  ==============================================================================
 
 4.4 Unit testbench of the fair-share control unit
@@ -1021,8 +1022,11 @@ Group             Stimulus
                   equal to the frame.
 ``margin_edges``  ``N_c == Lf_c`` exactly, or the nearest noise sum above it, with the window
                   equal to the frame.
-``restart``       A second ``meas_done`` during the evaluation of random sums. Only the second
-                  evaluation may end in ``ctl_done``.
+``restart``       A second ``meas_done`` 2 to 201 cycles after one on random sums. An
+                  evaluation that ends before the restart is not dropped, so another is
+                  started with at most half the wait, up to eight times. The case fails
+                  when none was dropped, when an output changes without ``ctl_done``, or
+                  when the dropped evaluation ends in ``ctl_done``.
 ``one_carrier``   One enabled carrier among eight or three.
 ``ties``          Carriers with equal sums, class and budget, which give
                   ``N_c*SQ == SN*Q_c``.

@@ -268,6 +268,62 @@ module vl_fsc_ctl_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Evaluation to be dropped
+  // ---------------------------------------------------------------------------
+  localparam int TB_OUTPUTS_W = TB_MAX * 35 + 2;
+
+  function automatic logic [TB_OUTPUTS_W-1:0] outputs_of(int build);
+    return {
+      live[build], silent[build], over_share[build], over_budget[build], margin[build], share[build]
+    };
+  endfunction
+
+  // Starts an evaluation of random sums and waits 1 to TB_RESTART_MAX cycles
+  // before the restart. An evaluation that ends in the wait is not dropped,
+  // so another one is started with at most half the wait, up to
+  // TB_RESTART_TRIES times, and the case fails if none was dropped.
+  localparam int TB_RESTART_TRIES = 8;
+
+  task automatic start_dropped(int build, output string problems);
+    int                      done_before;
+    int                      wait_limit;
+    int                      wait_cycles;
+    int                      tries;
+    int                      unheld;
+    logic [TB_OUTPUTS_W-1:0] held;
+    problems   = "";
+    unheld     = 0;
+    wait_limit = TB_RESTART_MAX;
+    tries      = 0;
+    do begin
+      tries++;
+      randomize_inputs();
+      done_before = done_count[build];
+      held        = outputs_of(build);
+      pulse_done(build);
+      wait_cycles = $urandom_range(wait_limit, 1);
+      for (int step = 0; step <= wait_cycles; step++) begin
+        if (outputs_of(build) !== held && done[build] !== 1'b1) unheld++;
+        held = outputs_of(build);
+        if (step < wait_cycles) @(negedge clk);
+      end
+      wait_limit = (wait_cycles > 1) ? wait_cycles / 2 : 1;
+    end while (done_count[build] != done_before && tries < TB_RESTART_TRIES);
+
+    if (done_count[build] != done_before) begin
+      problems = {
+        problems,
+        $sformatf(" every evaluation of %0d ended before its restart, none dropped", tries)
+      };
+    end
+    if (unheld != 0) begin
+      problems = {
+        problems, $sformatf(" outputs changed without ctl_done in %0d cycles of the wait", unheld)
+      };
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Vector file
   // ---------------------------------------------------------------------------
   int file;
@@ -339,6 +395,7 @@ module vl_fsc_ctl_tb;
   int      build;
   int      cases_read;
   string   problems;
+  string   restart_problems;
   string   name;
 
   initial begin
@@ -394,16 +451,13 @@ module vl_fsc_ctl_tb;
         end
 
         // a restart drops an evaluation of other sums in mid-flight
-        if (expected.group == "restart") begin
-          randomize_inputs();
-          pulse_done(build);
-          repeat ($urandom_range(TB_RESTART_MAX, 1)) @(negedge clk);
-        end
+        restart_problems = "";
+        if (expected.group == "restart") start_dropped(build, restart_problems);
 
         apply(expected);
         evaluate(build, latency);
         if (latency > max_latency) max_latency = latency;
-        problems = compare(build, expected);
+        problems = {compare(build, expected), restart_problems};
         if (latency < 0 || latency > TB_DONE_BOUND) begin
           problems = {problems, $sformatf(" latency %0d", latency)};
         end

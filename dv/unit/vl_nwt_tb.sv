@@ -317,15 +317,17 @@ module vl_nwt_tb;
       report("kept_step",
              done_count == 1 && fail_count == 0 && done_cycle <= TB_CAND_BOUND &&
              capture_reads == 0 && write_count == TB_COLS && committed_writes == 0 &&
-             repeat_writes == 0 && off == 0 && nwt_busy === 1'b0 && unknown_cycles == 0,
+             bad_index_writes == 0 && repeat_writes == 0 && off == 0 && nwt_busy === 1'b0 &&
+             unknown_cycles == 0,
              $sformatf(
-             "done %0d, fail %0d, cycle %0d, capture reads %0d, writes %0d, committed %0d, repeated %0d, not halved %0d, unknown %0d",
+             "done %0d, fail %0d, cycle %0d, capture reads %0d, writes %0d, committed %0d, bad index %0d, repeated %0d, not halved %0d, unknown %0d",
              done_count,
              fail_count,
              done_cycle,
              capture_reads,
              write_count,
              committed_writes,
+             bad_index_writes,
              repeat_writes,
              off,
              unknown_cycles
