@@ -1800,7 +1800,7 @@ of the synthesized netlist and the start-from-X check are separate targets
 The cells, area, slacks and equivalence result of each unit are given with
 the measured results ("Villarrica-DPD", section 4). One ``make pnr`` call on
 a clean clone of the release RTL (``PNR_PARALLEL=3``, ``JOBS=2``) laid out
-all eight units in 36 minutes, and every item of section 9.2 held for every
+all eight units in 39 minutes, and every item of section 9.2 held for every
 unit. The smallest margins are those of ``vl_fsc``, +28.0 ps of WC setup
 and +6.4 ps of BC hold. An earlier layout of ``vl_fsc`` had missed WC setup
 by 17.0 ps on the path from the frequency words of the register unit through
