@@ -209,10 +209,15 @@ Record                          Meaning
                                 ``ADP_PTRIAL``, or ``reject`` when every capture since the
                                 previous ``N`` record was rejected, so that every
                                 ``ADP_GINV`` and ``ADP_DELAY`` read since then must hold
-                                the values of the last accepted check point, or ``held``
-                                after an accepted capture that the engine goes on from
-                                without becoming idle, whose last ``ADP_GINV`` and
-                                ``ADP_DELAY`` reads then stand for that check point
+                                the values of the last accepted check point, and every
+                                read of the four powers the values kept
+``N e held capture``            check point after an accepted capture that the engine goes
+                                on from without becoming idle, ``capture`` being ``gram``
+                                or ``reference``. Its last ``ADP_GINV`` and ``ADP_DELAY``
+                                reads stand for that capture. Every read of the powers
+                                since the previous ``N`` record must hold the values kept,
+                                except that after a ``reference`` capture the last
+                                ``ADP_EREF`` and ``ADP_PREF`` reads are kept instead
 ``P carrier_c f r``             carrier ``c`` of the stimulus, centre ``f`` in MHz and
                                 symbol rate ``r`` in Msym/s
 ``Y e i q``                     amplifier output at edge ``e``, I and Q as decimal reals
@@ -227,8 +232,14 @@ Record                          Meaning
 
 A test that checks a step reads, while the engine is idle after the step, the
 whole of memories 0 and 2 (``CAP_DEPTH + 8`` samples each), ``ADP_GINV``,
-``ADP_STAT``, ``STATE``, the step window and both coefficient banks, and then
-writes ``N e step``.
+``ADP_STAT``, ``STATE``, the four powers, the step window and both coefficient
+banks, and then writes ``N e step``.
+
+The powers kept are zero from reset, and each ``step`` or ``eval`` check
+point keeps the last reads of ``ADP_EREF``, ``ADP_ETRIAL``, ``ADP_PREF`` and
+``ADP_PTRIAL`` before it, except that ``ADP_ETRIAL`` and ``ADP_PTRIAL`` of an
+``eval`` check point are the model's own ``E`` and ``P``. A power that is not
+read where it must be kept or compared leaves the check point not covered.
 
 The adaptation tests also read memory 1 and ``ADP_DELAY`` at each check
 point. They write an ``N e eval`` check point after a judged trial, once
@@ -538,6 +549,11 @@ bank tags                   with ``TRIAL`` set the active bank is not the commit
 judgement                   a trial is rolled back exactly when the drive-bounded rule of
                             the interface specification, section 7.5, says so, and never
                             judged when the input powers differ by more than ``P_r/8``
+iterations                  between two outcome reads ``ITER`` advances once for every
+                            accept, rollback and failed solve counted and every
+                            ``STEP_ONLY`` step seen ending in ``STATE``. A step that ends
+                            near a mode change may advance it or not. The counters are
+                            read until two passes agree.
 captured u                  equals the input slots from one frame start, while CFR has no
                             valid pulse bank
 raw feedback                equals the ADC values the plant drove from the cycle of section
@@ -575,9 +591,10 @@ Test                Stimulus and checks
                     first.
 ``adapt_clip``      Overdrive on the receiver from the start. ``REJ_CLIP`` counts every
                     capture with reason 1, ``REJ_LIMIT`` stays clear after ``REJECT_LIMIT``
-                    rejections and is set after one more, with ``irq``. Then overdrive
-                    during a trial only: rolled back with both reasons of ``ADP_STAT`` at
-                    1 and ``h`` at 1.
+                    rejections and is set after one more, with ``irq``, while ``ITER``
+                    stays 0 and ``ITER_DONE`` clear. Then overdrive during a trial only:
+                    rolled back with both reasons of ``ADP_STAT`` at 1 and ``h`` at 1,
+                    and ``ITER`` one higher with ``ITER_DONE`` set.
 ``adapt_rollback``  Single iterations. A noise burst on the first three evaluation
                     captures forces three rollbacks, with ``ROLLBACK``, ``h`` and the
                     iteration count of ``ADP_STAT`` at 1, 2 and 3. The fourth is accepted
@@ -635,12 +652,21 @@ Test                Stimulus and checks
                     reasons 6 and ``h`` 1. From each accepted capture to the end of the
                     rejection after it, ``ADP_GINV`` and ``ADP_DELAY`` must hold that
                     capture's values, which are checked against the plant (a ``held`` and
-                    a ``reject`` check point).
+                    a ``reject`` check point). The four powers are read with them and must
+                    hold their values from the step's check point, except that
+                    ``ADP_EREF`` and ``ADP_PREF`` take those of the accepted reference
+                    capture. ``ITER`` and ``ITER_DONE`` (cleared at the Gram build) stay
+                    through the rejected reference capture and advance at the failed
+                    evaluation. A further iteration is judged and ends with ``ITER`` two
+                    higher and the trial reason still 6, and its evaluation capture is a
+                    check point.
 ``adapt_power``     One iteration. The stimulus drops by 3 dB once the trial is swapped in,
                     between the reference and the evaluation capture. The pair must be
                     repeated from the reference capture with the trial ended, ``ROLLBACK``
                     and ``ACCEPT`` unchanged and ``h`` 0, and ``ADP_PTRIAL`` must show the
-                    drop against ``ADP_PREF``. The repeated pair is then judged.
+                    drop against ``ADP_PREF``. ``ITER`` must stay and ``ITER_DONE`` stay
+                    clear. The repeated pair is then judged, and ``ITER`` advances by one
+                    with ``ITER_DONE`` set.
 ``adapt_halve``     Single iterations with a noise burst on ten evaluation captures.
                     ``ROLLBACK`` and the iteration count of ``ADP_STAT`` follow each
                     round, and ``h`` rises to 8 and stays there. The last candidate is
@@ -719,6 +745,16 @@ Test                Stimulus and checks
                     capture that settles in fewer passes must read the plant's delay
                     within 0.15 sample, and one that takes four must end nearer the plant's
                     delay than its first pass. The step is a check point.
+``adapt_sample``    ``STEP_ONLY`` enabled half a frame before a frame start ``F``, and a
+                    ``CAP_QUAL`` write placed to complete at an exact edge, timed by a read
+                    with no idle cycle. ``GAIN_MIN`` raised to 1.0, above the receiver gain
+                    of 0.71, at edge ``F+400`` must reject that capture for reason 6 with
+                    no ``ITER`` advance. After a stop, ``GAIN_MIN`` restored to 0.5 at edge
+                    ``F+401`` of the next such capture must still reject it, and a later
+                    capture must be accepted and solved, one ``REJ_GAIN`` and one ``ITER``
+                    later. The engine must show that capture in progress right after each
+                    write, and the raw memory must place the solved capture after ``F``.
+                    The step is a check point.
 ``irq_sources``     Every ``STATUS`` bit that traffic can set, in turn: ``UNDERFLOW``,
                     ``LIM_CLIP``, ``COMMIT_DONE``, ``UNSERVED`` (peak clusters),
                     ``THR_RAISED`` (budgets of 1 %), ``SILENT`` (a carrier at 50 MHz),
@@ -1197,6 +1233,10 @@ adaptation on a non-default build           ``adapt_build``
 capture rejected: CORR, GAIN                ``adapt_reject``
 results kept through a rejected reference   ``adapt_reject``
 capture and a rejected evaluation capture
+trial reason kept through an accepted       ``adapt_reject``
+trial
+capture setting written at F+400 and at     ``adapt_sample``
+F+401
 pair repeated after a power change          ``adapt_power``
 step halvings at the cap                    ``adapt_halve``
 reset in capture, alignment, Gram build,    ``reset_adapt``

@@ -37,6 +37,25 @@ class KeptResults:
 
 RESET_RESULTS = KeptResults(0, 0, "reset")
 
+# ADP_EREF and ADP_PREF change only at an accepted reference capture, ADP_ETRIAL and
+# ADP_PTRIAL only at an accepted evaluation capture
+POWER_NAMES = {ADDR_ADP_EREF: "ADP_EREF", ADDR_ADP_ETRIAL: "ADP_ETRIAL",
+               ADDR_ADP_PREF: "ADP_PREF", ADDR_ADP_PTRIAL: "ADP_PTRIAL"}
+REFERENCE_POWERS = (ADDR_ADP_EREF, ADDR_ADP_PREF)
+TRIAL_POWERS = (ADDR_ADP_ETRIAL, ADDR_ADP_PTRIAL)
+
+
+class KeptPower:
+    """A power register as the model expects it to be held, value None when unknown."""
+
+    def __init__(self, value, source):
+        self.value = value
+        self.source = source
+
+
+def reset_powers():
+    return {addr: KeptPower(0, "reset") for addr in POWER_NAMES}
+
 
 def word(low, high):
     return (low & 0xFFFF) | (high & 0xFFFF) << 16
@@ -56,13 +75,28 @@ def check_segment(segment, params, readback=None):
     result = SegmentResult()
     previous = -1
     kept = RESET_RESULTS
+    powers = reset_powers()
     for point in segment.checkpoints:
+        where = "segment %d edge %d %s" % (segment.index, point.edge, point.kind)
         if point.kind == "reject":
             check_kept(segment, readback, point, previous, kept, result)
+            check_powers_kept(readback, point, previous, powers, POWER_NAMES, where, result)
         elif point.kind == "held":
             kept = held_results(segment, readback, point, previous, result)
+            where += " " + point.capture
+            if point.capture == "gram":
+                check_powers_kept(readback, point, previous, powers, POWER_NAMES, where, result)
+            else:
+                check_powers_kept(readback, point, previous, powers, TRIAL_POWERS, where, result)
+                powers.update(powers_as_read(readback, point, previous, REFERENCE_POWERS,
+                                             where, result, needed=True))
         else:
-            kept = check_point(segment, params, readback, point, previous, result)
+            kept, step = check_point(segment, params, readback, point, previous, result)
+            powers.update(powers_as_read(readback, point, previous, POWER_NAMES, where, result))
+            if point.kind == "eval" and step is not None:
+                for addr, exact in ((ADDR_ADP_ETRIAL, step.energy), (ADDR_ADP_PTRIAL, step.power)):
+                    powers[addr] = KeptPower(binary32_bits(float(exact)),
+                                             "the model at edge %d" % point.edge)
         previous = point.edge
     previous = -1
     for judgement in segment.judgements:
@@ -72,7 +106,8 @@ def check_segment(segment, params, readback=None):
 
 
 def check_point(segment, params, readback, point, previous, result):
-    """Checks one accepted capture and returns its results, or None when unknown."""
+    """Checks one accepted capture and returns its results, or None when unknown, and its
+    step reference, or None when it could not be formed."""
     where = "segment %d edge %d %s" % (segment.index, point.edge, point.kind)
     size = params.capture + HISTORY
 
@@ -90,14 +125,14 @@ def check_point(segment, params, readback, point, previous, result):
         problems.append("ADP_GINV not read since the previous check point")
     if problems:
         result.uncovered.append((point.edge, "check point %s: %s" % (where, ", ".join(problems))))
-        return None
+        return None, None
 
     gi = (to_signed(ginv, 16), to_signed(ginv >> 16, 16))
     expected_gi = gain_inverse(*u, *y)
     if expected_gi is None:
         result.uncovered.append((point.edge, "check point %s: Ag is zero, so gi is undefined"
                                  % where))
-        return None
+        return None, None
     if gi == expected_gi:
         result.lines.append("NEWTON %s: ADP_GINV (%d, %d) matches P/Ag" % (where, *gi))
     else:
@@ -111,7 +146,7 @@ def check_point(segment, params, readback, point, previous, result):
         step = StepCheck(params, u, y, gi, lambda_register)
     except (StepError, np.linalg.LinAlgError) as error:
         result.uncovered.append((point.edge, "check point %s: %s" % (where, error)))
-        return kept
+        return kept, None
     result.checked += 1
     result.lines.append("NEWTON %s: gi (%d, %d), E %d, P %d, %s"
                         % (where, gi[0], gi[1], step.energy, step.power, step.summary()))
@@ -119,7 +154,7 @@ def check_point(segment, params, readback, point, previous, result):
         check_step(readback, params, point, previous, step, where, result)
     else:
         check_powers(readback, point, previous, step, where, result)
-    return kept
+    return kept, step
 
 
 # -----------------------------------------------------------------------------
@@ -169,6 +204,55 @@ def check_kept(segment, readback, point, previous, kept, result):
         cases = ["edge %d read %08x" % case for case in wrong[:SHOWN_COEFFICIENTS]]
         result.faults.append((point.edge, "%s at %s: %d of %d reads differ from %08x from %s "
                               "(%s)" % (name, where, len(wrong), len(reads), expected,
+                                        kept.source, "; ".join(cases))))
+    if checked:
+        result.checked += 1
+
+
+def powers_as_read(readback, point, previous, addrs, where, result, needed=False):
+    """Power registers taken as last read before the check point. A register not read is
+    unknown from here on, and where it is needed the check point is not covered."""
+    taken = {}
+    for addr in addrs:
+        value = readback.last_read(addr, point.edge, previous)
+        if value is None:
+            taken[addr] = KeptPower(None, "no read at the check point at edge %d" % point.edge)
+            if needed:
+                result.uncovered.append((point.edge, "check point %s: %s not read since the "
+                                         "previous check point" % (where, POWER_NAMES[addr])))
+            continue
+        taken[addr] = KeptPower(value, "the value read before edge %d" % point.edge)
+        if needed:
+            result.lines.append("KEPT %s: %s %08x taken as read" % (where, POWER_NAMES[addr],
+                                                                      value))
+    return taken
+
+
+def check_powers_kept(readback, point, previous, powers, addrs, where, result):
+    """Every read of the power registers since the previous check point against the values
+    kept, which a rejected capture, a Gram capture and a discarded capture leave."""
+    checked = 0
+    for addr in addrs:
+        name = POWER_NAMES[addr]
+        kept = powers[addr]
+        reads = readback.reads_between(addr, previous, point.edge)
+        if not reads:
+            result.uncovered.append((point.edge, "check point %s: %s not read since the "
+                                     "previous check point" % (where, name)))
+            continue
+        if kept.value is None:
+            result.uncovered.append((point.edge, "check point %s: %s unknown, %s"
+                                     % (where, name, kept.source)))
+            continue
+        checked += 1
+        wrong = [(edge, data) for edge, data in reads if data != kept.value]
+        if not wrong:
+            result.lines.append("KEPT %s: %d reads of %s hold %08x from %s"
+                                % (where, len(reads), name, kept.value, kept.source))
+            continue
+        cases = ["edge %d read %08x" % case for case in wrong[:SHOWN_COEFFICIENTS]]
+        result.faults.append((point.edge, "%s at %s: %d of %d reads differ from %08x from %s "
+                              "(%s)" % (name, where, len(wrong), len(reads), kept.value,
                                         kept.source, "; ".join(cases))))
     if checked:
         result.checked += 1

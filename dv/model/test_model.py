@@ -13,6 +13,7 @@ import fairshare
 import newton_ref
 import registers
 import readback
+import tracefile
 from scipy import signal as scipy_signal
 from actuator import basis_terms, identity_set, volterra
 from adaptation import judge
@@ -506,9 +507,11 @@ def word(i, q):
 
 
 def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0, gi_offset=0, later=(),
-               delay=None, held=()):
+               delay=None, held=(), held_capture="gram", powers=None):
     """Trace of one check point. held holds (address, word) reads after it, which end with
-    an N held record, and later the reads after those, which end with an N reject record."""
+    an N held record for a capture of the kind held_capture, and later the reads after
+    those, which end with an N reject record. powers gives the power registers read at
+    the check point, by address, the model's E_t and P_t of an eval check point aside."""
     params = STEP_PARAMS
     u, y, gi = plant_capture(params.capture, 0.2)
     gi = (gi[0] + gi_offset, gi[1])
@@ -533,9 +536,11 @@ def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0, gi_offset=0,
     singles = [(0x060, word(*gi)), (0x028, 0), (0x054, 0)]
     if delay is not None:
         singles.append((0x06C, delay))
+    read_powers = dict(RESET_POWERS if powers is None else powers)
     if kind == "eval":
-        singles += [(0x05C, newton_ref.binary32_bits(float(reference.energy))),
-                    (0x068, newton_ref.binary32_bits(float(reference.power)))]
+        read_powers[0x05C] = newton_ref.binary32_bits(float(reference.energy))
+        read_powers[0x068] = newton_ref.binary32_bits(float(reference.power))
+    singles += sorted(read_powers.items())
     for column, value in enumerate(delta):
         singles += [(0x900 + 8 * column, newton_ref.binary32_bits(value.real)),
                     (0x904 + 8 * column, newton_ref.binary32_bits(value.imag))]
@@ -555,7 +560,7 @@ def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0, gi_offset=0,
             steps.append((edge, "R", addr, 0, 0))
             reads.append(value)
             edge += 3
-        additions[edge] = ["N %d held" % edge]
+        additions[edge] = ["N %d held %s" % (edge, held_capture)]
     if later:
         edge += 300
         for addr, value in later:
@@ -617,11 +622,13 @@ def test_step_check_point_finds_a_wrong_gain_inverse(tmp_path, capsys):
 
 
 REJECT_DELAY = 0x0000036A
+RESET_POWERS = {0x058: 0, 0x05C: 0, 0x064: 0, 0x068: 0}
+POWER_READS = sorted(RESET_POWERS.items())
 
 
 def test_reject_check_point_keeps_the_accepted_results(tmp_path, capsys):
     _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
-    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)] * 2
+    later = ([(0x060, word(*gi)), (0x06C, REJECT_DELAY)] + POWER_READS) * 2
     assert check_trace.main([step_trace(tmp_path, delay=REJECT_DELAY, later=later)]) == 0
     text = capsys.readouterr().out
     assert "2 reads of ADP_GINV hold" in text
@@ -631,7 +638,7 @@ def test_reject_check_point_keeps_the_accepted_results(tmp_path, capsys):
 @pytest.mark.parametrize("changed", [0, 1])
 def test_reject_check_point_finds_an_overwritten_result(tmp_path, capsys, changed):
     _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
-    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)]
+    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)] + POWER_READS
     addr, value = later[changed]
     later.append((addr, value + 1))
     assert check_trace.main([step_trace(tmp_path, delay=REJECT_DELAY, later=later)]) == 1
@@ -641,9 +648,9 @@ def test_reject_check_point_finds_an_overwritten_result(tmp_path, capsys, change
 
 def test_reject_check_point_needs_its_reads(tmp_path, capsys):
     _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
-    later = [(0x060, word(*gi))]
+    later = [(0x060, word(*gi))] + POWER_READS
     assert check_trace.main([step_trace(tmp_path, delay=REJECT_DELAY, later=later)]) == 2
-    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)]
+    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)] + POWER_READS
     assert check_trace.main([step_trace(tmp_path, later=later), "--quiet"]) == 2
 
 
@@ -652,11 +659,12 @@ def test_reject_check_point_before_any_capture_expects_reset_values(tmp_path):
     x_i, x_q = random_samples(STEP_SLOTS, 3000.0)
     for value, code in ((0, 0), (0x100, 1)):
         steps = [(20, "W", 0x008, 0x31, 0xF), (400, "R", 0x060, 0, 0), (403, "R", 0x06C, 0, 0)]
+        steps += [(406 + 3 * index, "R", addr, 0, 0) for index, (addr, _) in enumerate(POWER_READS)]
         segment = generate(params, x_i, x_q, np.ones(STEP_SLOTS, dtype=bool), steps,
-                           read_data=[0, value])
+                           read_data=[0, value, 0, 0, 0, 0])
         path = tmp_path / ("reset%d.trace" % code)
         write_trace(path, segment, params, {"test": "reject", "slots": STEP_SLOTS},
-                    additions={410: ["N 410 reject"]})
+                    additions={420: ["N 420 reject"]})
         assert check_trace.main([str(path), "--quiet"]) == code
 
 
@@ -665,7 +673,7 @@ HELD_DELAY = 0x0000046B
 
 
 def test_held_check_point_replaces_the_kept_results(tmp_path, capsys):
-    held = [(0x060, HELD_GINV), (0x06C, HELD_DELAY)]
+    held = [(0x060, HELD_GINV), (0x06C, HELD_DELAY)] + POWER_READS
     later = held * 2
     path = step_trace(tmp_path, delay=REJECT_DELAY, held=held, later=later)
     assert check_trace.main([path]) == 0
@@ -677,7 +685,7 @@ def test_held_check_point_replaces_the_kept_results(tmp_path, capsys):
 @pytest.mark.parametrize("changed", [0, 1])
 def test_held_check_point_finds_the_older_results(tmp_path, capsys, changed):
     _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
-    held = [(0x060, HELD_GINV), (0x06C, HELD_DELAY)]
+    held = [(0x060, HELD_GINV), (0x06C, HELD_DELAY)] + POWER_READS
     later = list(held)
     later[changed] = ((0x060, word(*gi)), (0x06C, REJECT_DELAY))[changed]
     path = step_trace(tmp_path, delay=REJECT_DELAY, held=held, later=later)
@@ -687,10 +695,101 @@ def test_held_check_point_finds_the_older_results(tmp_path, capsys, changed):
 
 
 def test_held_check_point_needs_its_reads(tmp_path):
-    held = [(0x060, HELD_GINV)]
-    later = [(0x060, HELD_GINV), (0x06C, HELD_DELAY)]
+    held = [(0x060, HELD_GINV)] + POWER_READS
+    later = [(0x060, HELD_GINV), (0x06C, HELD_DELAY)] + POWER_READS
     path = step_trace(tmp_path, delay=REJECT_DELAY, held=held, later=later)
     assert check_trace.main([path, "--quiet"]) == 2
+
+
+HELD_EREF = 0x4B1C2A30
+HELD_PREF = 0x4D0A1B2C
+HELD_RESULTS = [(0x060, HELD_GINV), (0x06C, HELD_DELAY)]
+
+
+def test_reject_check_point_keeps_the_power_registers(tmp_path, capsys):
+    _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
+    later = ([(0x060, word(*gi)), (0x06C, REJECT_DELAY)] + POWER_READS) * 2
+    assert check_trace.main([step_trace(tmp_path, delay=REJECT_DELAY, later=later)]) == 0
+    text = capsys.readouterr().out
+    for name in ("ADP_EREF", "ADP_ETRIAL", "ADP_PREF", "ADP_PTRIAL"):
+        assert "2 reads of %s hold 00000000 from the value read before" % name in text
+
+
+@pytest.mark.parametrize("addr, name", [(0x058, "ADP_EREF"), (0x05C, "ADP_ETRIAL"),
+                                        (0x064, "ADP_PREF"), (0x068, "ADP_PTRIAL")])
+def test_reject_check_point_finds_a_written_power_register(tmp_path, capsys, addr, name):
+    _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
+    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)] + POWER_READS + [(addr, 0x3F800000)]
+    assert check_trace.main([step_trace(tmp_path, delay=REJECT_DELAY, later=later)]) == 1
+    assert "%s at segment 0 edge" % name in capsys.readouterr().out
+
+
+def test_reject_check_point_needs_the_power_registers(tmp_path, capsys):
+    _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
+    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)] + POWER_READS[:3]
+    assert check_trace.main([step_trace(tmp_path, delay=REJECT_DELAY, later=later)]) == 2
+    assert "ADP_PTRIAL not read since the previous check point" in capsys.readouterr().out
+
+
+def test_power_registers_unknown_at_the_check_point_are_not_covered(tmp_path, capsys):
+    _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
+    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)] + POWER_READS
+    path = step_trace(tmp_path, delay=REJECT_DELAY, later=later, powers={0x058: 0})
+    assert check_trace.main([path]) == 2
+    assert "ADP_ETRIAL unknown" in capsys.readouterr().out
+
+
+def test_held_reference_capture_replaces_the_reference_powers(tmp_path, capsys):
+    held = HELD_RESULTS + [(0x058, HELD_EREF), (0x05C, 0), (0x064, HELD_PREF), (0x068, 0)]
+    later = list(held)
+    path = step_trace(tmp_path, delay=REJECT_DELAY, held=held, later=later,
+                      held_capture="reference")
+    assert check_trace.main([path]) == 0
+    text = capsys.readouterr().out
+    assert "ADP_EREF %08x taken as read" % HELD_EREF in text
+    assert "1 reads of ADP_PREF hold %08x" % HELD_PREF in text
+
+
+@pytest.mark.parametrize("capture, addr, name", [("reference", 0x05C, "ADP_ETRIAL"),
+                                                 ("reference", 0x068, "ADP_PTRIAL"),
+                                                 ("gram", 0x058, "ADP_EREF"),
+                                                 ("gram", 0x064, "ADP_PREF")])
+def test_held_check_point_finds_a_written_power_register(tmp_path, capsys, capture, addr, name):
+    held = HELD_RESULTS + POWER_READS + [(addr, HELD_EREF)]
+    path = step_trace(tmp_path, delay=REJECT_DELAY, held=held, held_capture=capture)
+    assert check_trace.main([path]) == 1
+    assert "%s at segment 0 edge" % name in capsys.readouterr().out
+
+
+def test_held_reference_capture_needs_the_reference_powers(tmp_path):
+    held = HELD_RESULTS + [(0x05C, 0), (0x064, HELD_PREF), (0x068, 0)]
+    path = step_trace(tmp_path, delay=REJECT_DELAY, held=held, held_capture="reference")
+    assert check_trace.main([path, "--quiet"]) == 2
+
+
+def test_eval_check_point_keeps_the_model_trial_powers(tmp_path, capsys):
+    params = STEP_PARAMS
+    u, y, gi = plant_capture(params.capture, 0.2)
+    reference = newton_ref.StepCheck(params, u, y, gi, 0)
+    energy = newton_ref.binary32_bits(float(reference.energy))
+    later = [(0x060, word(*gi)), (0x06C, REJECT_DELAY)] + POWER_READS
+    later = [(addr, energy if addr == 0x05C else value) for addr, value in later]
+    later = [(addr, newton_ref.binary32_bits(float(reference.power)) if addr == 0x068 else value)
+             for addr, value in later]
+    path = step_trace(tmp_path, kind="eval", delay=REJECT_DELAY, later=later)
+    assert check_trace.main([path]) == 0
+    assert "hold %08x from the model" % energy in capsys.readouterr().out
+    later = [(addr, value + 1 if addr == 0x05C else value) for addr, value in later]
+    path = step_trace(tmp_path, kind="eval", delay=REJECT_DELAY, later=later)
+    assert check_trace.main([path, "--quiet"]) == 1
+
+
+def test_held_record_names_its_capture(tmp_path):
+    path = step_trace(tmp_path, delay=REJECT_DELAY, held=HELD_RESULTS + POWER_READS)
+    text = open(path).read().replace(" held gram", " held")
+    (tmp_path / "bare.trace").write_text(text)
+    with pytest.raises(tracefile.TraceError, match="malformed N record"):
+        tracefile.read_trace(str(tmp_path / "bare.trace"))
 
 
 def test_eval_check_point_compares_powers(tmp_path, capsys):

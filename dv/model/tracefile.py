@@ -12,6 +12,7 @@ import numpy as np
 INPUT_FIELDS = 5
 DAC_FIELDS = 4
 CHECKPOINT_KINDS = ("step", "eval", "reject", "held")
+HELD_CAPTURES = ("gram", "reference")
 OUTCOMES = ("accept", "rollback", "repeat")
 TARGET_OPS = ("<", "<=")
 SAMPLE_MIN = -32768
@@ -36,11 +37,12 @@ class ApbRecord:
 
 
 class Checkpoint:
-    __slots__ = ("edge", "kind", "line")
+    __slots__ = ("edge", "kind", "capture", "line")
 
-    def __init__(self, edge, kind, line):
+    def __init__(self, edge, kind, line, capture=None):
         self.edge = edge
         self.kind = kind
+        self.capture = capture
         self.line = line
 
 
@@ -273,10 +275,14 @@ def read_trace(path):
                 edge = _number(fields[1])
                 segment.reset_edge = edge
             elif tag == "N":
-                if segment is None or len(fields) != 3 or fields[2] not in CHECKPOINT_KINDS:
+                if segment is None or len(fields) < 3 or fields[2] not in CHECKPOINT_KINDS:
+                    raise TraceError("malformed N record")
+                held = fields[2] == "held"
+                if len(fields) != (4 if held else 3) or (held and fields[3] not in HELD_CAPTURES):
                     raise TraceError("malformed N record")
                 edge = _number(fields[1])
-                segment.checkpoints.append(Checkpoint(edge, fields[2], number))
+                segment.checkpoints.append(Checkpoint(edge, fields[2], number,
+                                                      fields[3] if held else None))
             elif tag == "J":
                 if segment is None or len(fields) != 3 or fields[2] not in OUTCOMES:
                     raise TraceError("malformed J record")

@@ -124,6 +124,9 @@
   int        repeats_per_outcome[$];
   int        judged_pairs;
   int        seen_iter;
+  int        steps_ended;
+  int        steps_unsure;
+  int        step_capture_edge = -1;
   int        seen_fail;
   int        seen_reject[REASON_GAIN+1];
   int        outcomes;
@@ -171,8 +174,10 @@
       // a candidate has been written once the engine leaves the step, even
       // when a poll missed the short write state
       if (engine >= ENGINE_GRAM && engine <= ENGINE_WRITE && next != ENGINE_SOLVE &&
-          next != ENGINE_WRITE)
+          next != ENGINE_WRITE) begin
         candidate_due = 1'b1;
+        note_step_end();
+      end
       // A rollback writes its kept step again, which a poll can miss, and
       // skips the Gram build, so the committed set is measured here instead.
       if ((engine == ENGINE_JUDGE || engine == ENGINE_EVALUATE) && next == ENGINE_WAIT)
@@ -182,11 +187,22 @@
         gram_due = 1'b1;
       if (engine >= ENGINE_REFERENCE && next < ENGINE_REFERENCE) outcome_due = 1'b1;
       if (next == ENGINE_GRAM) gram_due = 1'b1;
+      if (next == ENGINE_CAPTURE) step_capture_edge = state_edge;
     end
     engine = next;
     state_word = value;
     state_edge = edge_num;
     coef_active = active;
+  endfunction
+
+  // With STEP_ONLY set an iteration ends with its candidate write. A mode
+  // change after the poll before its Gram capture may have abandoned the
+  // step instead, so such an end may or may not have advanced ITER.
+  function void note_step_end();
+    if (!ctrl[CTRL_STEP_ONLY]) return;
+    if (ctrl[CTRL_ADAPT_EN] && !ctrl[CTRL_DPD_BYPASS] && mode_change_edge < step_capture_edge)
+      steps_ended++;
+    else steps_unsure++;
   endfunction
 
   function void start_window(string name, int first);
@@ -348,12 +364,7 @@
     bit [31:0] etrial;
     bit [31:0] pref;
     bit [31:0] ptrial;
-    read_count(CNT_ACCEPT, accept);
-    read_count(CNT_ROLLBACK, rollback);
-    if (count_restores) read_count(CNT_RESTORE, restore);
-    else restore = seen_restore;
-    read_count(CNT_ITER, iter);
-    read_count(CNT_SOLVE_FAIL, fails);
+    read_finished(accept, rollback, restore, iter, fails);
     for (int reason = REASON_CLIP; reason <= REASON_GAIN; reason++) begin
       read_count(CNT_REJ_CLIP + reason - REASON_CLIP, rejects[reason]);
       new_rejects += rejects[reason] - seen_reject[reason];
@@ -365,11 +376,12 @@
     reg_read(REG_ADP_PTRIAL, ptrial);
 
     if (fails != seen_fail) tb_error($sformatf("SOLVE_FAIL rose to %0d", fails));
+    check_iter(accept, rollback, restore, iter, fails);
     if (accept - seen_accept + rollback - seen_rollback + restore - seen_restore > 1)
       tb_note($sformatf("%0d accepts, %0d rollbacks and %0d restores between two polls",
                         accept - seen_accept, rollback - seen_rollback, restore - seen_restore));
     else if (accept != seen_accept || rollback != seen_rollback) begin
-      if (new_rejects == 0 && stat[STAT_TRIAL_REASON+:4] == REASON_NONE &&
+      if (new_rejects == 0 && stat[STAT_TRIAL_REASON+:4] == last_stat[STAT_TRIAL_REASON+:4] &&
           mode_change_edge < trial_start_edge)
         check_judgement(accept != seen_accept ? JUDGED_ACCEPT : JUDGED_ROLLBACK, eref, etrial,
                         pref, ptrial);
@@ -407,6 +419,66 @@
     seen_fail = fails;
     seen_reject = rejects;
     last_stat = stat;
+  endtask
+
+  // ITER advances at the edge of the ACCEPT, ROLLBACK or SOLVE_FAIL count it
+  // goes with, but the reads are not atomic, so the counters are read until
+  // two passes agree
+  task read_finished(output int accept, output int rollback, output int restore, output int iter,
+                     output int fails);
+    int last[5];
+    int now[5];
+    bit same;
+    for (int pass = 0; pass < COUNTER_PASSES; pass++) begin
+      read_count(CNT_ACCEPT, now[0]);
+      read_count(CNT_ROLLBACK, now[1]);
+      if (count_restores) read_count(CNT_RESTORE, now[2]);
+      else now[2] = seen_restore;
+      read_count(CNT_ITER, now[3]);
+      read_count(CNT_SOLVE_FAIL, now[4]);
+      same = pass > 0;
+      foreach (now[index]) if (now[index] != last[index]) same = 1'b0;
+      if (same) break;
+      if (pass == COUNTER_PASSES - 1)
+        tb_note($sformatf("counters still moving after %0d passes", COUNTER_PASSES));
+      last = now;
+    end
+    accept = now[0];
+    rollback = now[1];
+    restore = now[2];
+    iter = now[3];
+    fails = now[4];
+  endtask
+
+  // Every finishing event since the last outcome read advances ITER once: a
+  // trial accepted or rolled back, a failed solve and a STEP_ONLY step. STATE
+  // and ITER are not read at one edge, so a step end may show in one before
+  // the other, and a difference is read again until ITER_SETTLE edges pass.
+  task check_iter(inout int accept, inout int rollback, inout int restore, inout int iter,
+                  inout int fails);
+    int        deadline = edge_now() + ITER_SETTLE;
+    int        least;
+    int        most;
+    bit [31:0] value;
+    forever begin
+      least = accept - seen_accept + rollback - seen_rollback + steps_ended;
+      most = least + fails - seen_fail + steps_unsure;
+      if (iter - seen_iter >= least && iter - seen_iter <= most) break;
+      if (edge_now() > deadline) begin
+        tb_error($sformatf({"ITER moved from %0d to %0d, but %0d accepts, %0d rollbacks, ",
+                            "%0d failed solves and %0d STEP_ONLY steps (%0d more unsure) ",
+                            "were seen"}, seen_iter, iter, accept - seen_accept,
+                           rollback - seen_rollback, fails - seen_fail, steps_ended,
+                           steps_unsure));
+        break;
+      end
+      run_slots(STATE_POLL);
+      reg_read(REG_STATE, value);
+      note_state(value, master.done_edge);
+      read_finished(accept, rollback, restore, iter, fails);
+    end
+    steps_ended = 0;
+    steps_unsure = 0;
   endtask
 
   // Outcome against the judgement rule, worked in binary32 here and again by
@@ -488,6 +560,45 @@
     end
   endtask
 
+  // ADP_EREF, ADP_ETRIAL, ADP_PREF and ADP_PTRIAL in address order
+  bit [31:0] kept_power[4];
+
+  function bit [11:0] power_addr(int index);
+    case (index)
+      0:       return REG_ADP_EREF;
+      1:       return REG_ADP_ETRIAL;
+      2:       return REG_ADP_PREF;
+      default: return REG_ADP_PTRIAL;
+    endcase
+  endfunction
+
+  function string power_name(int index);
+    case (index)
+      0:       return "ADP_EREF";
+      1:       return "ADP_ETRIAL";
+      2:       return "ADP_PREF";
+      default: return "ADP_PTRIAL";
+    endcase
+  endfunction
+
+  task read_powers(output bit [31:0] words[4]);
+    bit [31:0] word;
+    for (int index = 0; index < 4; index++) begin
+      reg_read(power_addr(index), word);
+      words[index] = word;
+    end
+  endtask
+
+  // Power registers against the values kept, from index first on
+  task expect_powers(string what, int first = 0);
+    bit [31:0] words[4];
+    read_powers(words);
+    for (int index = first; index < 4; index++)
+      if (words[index] != kept_power[index])
+        tb_error($sformatf("edge %0d: %s %08x in the %s phase, %08x kept", master.done_edge,
+                           power_name(index), words[index], what, kept_power[index]));
+  endtask
+
   // Reads everything the step reference needs while the engine is idle, then
   // marks the check point for the trace check. After STEP_ONLY the memories
   // hold the capture the step was solved from ("step"). After a judged trial
@@ -498,7 +609,6 @@
     bit [31:0] ginv;
     bit [31:0] delay;
     bit [31:0] stat;
-    bit [31:0] power;
     int        size = cap_depth + CAP_HISTORY;
     poll_state();
     if (engine != ENGINE_IDLE)
@@ -506,10 +616,7 @@
     reg_read(REG_ADP_STAT, stat);
     reg_read(REG_ADP_GINV, ginv);
     reg_read(REG_ADP_DELAY, delay);
-    if (kind == "eval") begin
-      reg_read(REG_ADP_ETRIAL, power);
-      reg_read(REG_ADP_PTRIAL, power);
-    end
+    read_powers(kept_power);
     read_capture(CAP_MEM_U, size, capture_u);
     read_capture(CAP_MEM_ALIGNED, size, capture_y);
     read_capture(CAP_MEM_RAW, cap_depth + CAP_RAW_EXTRA, capture_raw);
@@ -527,6 +634,7 @@
   endtask
 
   int capture_offset = OPEN_END;
+  int capture_frame = -1;
 
   // The u memory against the input slots (CFR inactive, so pass 2 passes
   // them through), the raw memory against the ADC samples the plant drove,
@@ -585,6 +693,7 @@
     figure("raw_offset", $sformatf("%0d edges after the nominal cycle, frame start %0d",
                                    offset_found, frame));
     capture_offset = offset_found;
+    capture_frame = frame;
     check_results(ginv, delay, offset_found);
   endfunction
 
@@ -920,6 +1029,7 @@
     int limit;
     int rejects;
     int rollbacks;
+    int iter;
     bit [31:0] stat;
     bit [31:0] sched;
     adapt_setup(ADAPT_SLOTS, 3000000);
@@ -947,6 +1057,8 @@
     end
     expect_status(ST_REJ_LIMIT, 1'b1, "REJ_LIMIT beyond the limit");
     expect_status(ST_CAP_REJECT, 1'b1, "CAP_REJECT");
+    expect_count(CNT_ITER, 0, "ITER after Gram captures rejected beyond REJECT_LIMIT");
+    expect_status(ST_ITER_DONE, 1'b0, "ITER_DONE after Gram captures rejected beyond REJECT_LIMIT");
     if (sys.irq !== 1'b1) tb_error("irq low with REJ_LIMIT and its enable set");
     plant.receiver.overdrive = 1'b0;
     cover_hit("consecutive rejections beyond REJECT_LIMIT");
@@ -954,11 +1066,14 @@
     // during a trial: rejected evaluation, rolled back with both reasons
     wait_trial(1'b1, 2 * ITERATION_TIMEOUT, "adapt_clip trial");
     read_count(CNT_ROLLBACK, rollbacks);
+    read_count(CNT_ITER, iter);
     plant.receiver.overdrive = 1'b1;
     wait_trial(1'b0, ITERATION_TIMEOUT, "adapt_clip rollback");
     plant.receiver.overdrive = 1'b0;
     poll_for(STATE_POLL * 8);
     expect_count(CNT_ROLLBACK, rollbacks + 1, "ROLLBACK after a clipped evaluation");
+    expect_count(CNT_ITER, iter + 1, "ITER after a clipped evaluation");
+    expect_status(ST_ITER_DONE, 1'b1, "ITER_DONE after a clipped evaluation");
     reg_read(REG_ADP_STAT, stat);
     if (stat[STAT_REASON+:4] != REASON_CLIP || stat[STAT_TRIAL_REASON+:4] != REASON_CLIP)
       tb_error($sformatf("ADP_STAT %08x after a clipped evaluation, expected both reasons CLIP",
@@ -1373,6 +1488,7 @@
     bit [31:0] delay;
     reg_read(REG_ADP_GINV, ginv);
     reg_read(REG_ADP_DELAY, delay);
+    expect_powers(what);
     kept_reads++;
     if (ginv != kept_ginv || delay != kept_delay)
       tb_error($sformatf({"edge %0d: ADP_GINV %08x and ADP_DELAY %08x in the %s phase, ",
@@ -1489,14 +1605,25 @@
 
   // Results of an accepted capture that the engine goes on from, so that its
   // memories cannot be read. They are checked against the plant it saw, and
-  // the held record hands them to the model as the values to keep.
+  // the held record hands them to the model as the values to keep. A Gram
+  // capture leaves the power registers as they were, and an accepted
+  // reference capture writes ADP_EREF and ADP_PREF.
   task read_held(string what);
+    bit [31:0] words[4];
+    bit        reference = what == "reference";
     reg_read(REG_ADP_GINV, kept_ginv);
     reg_read(REG_ADP_DELAY, kept_delay);
-    figure({"held ", what}, $sformatf("ADP_GINV %08x ADP_DELAY %08x", kept_ginv, kept_delay));
+    if (reference) begin
+      read_powers(words);
+      kept_power[0] = words[0];
+      kept_power[2] = words[2];
+      expect_powers(what, 1);
+    end else expect_powers(what);
+    figure({"held ", what}, $sformatf("ADP_GINV %08x ADP_DELAY %08x E_r %08x P_r %08x",
+                                      kept_ginv, kept_delay, kept_power[0], kept_power[2]));
     check_results(kept_ginv, kept_delay, capture_offset);
     run_slots(2);
-    trace_record($sformatf("N %0d held", edge_now()));
+    trace_record($sformatf("N %0d held %s", edge_now(), reference ? "reference" : "gram"));
   endtask
 
   task mark_rejects();
@@ -1548,6 +1675,8 @@
     int        builds;
     int        added;
     int        deadline;
+    int        iter;
+    int        committed;
     bit [31:0] stat_before;
     bit [31:0] stat;
     bit [31:0] sched;
@@ -1560,6 +1689,7 @@
     read_count(CNT_ROLLBACK, rollbacks);
     read_count(CNT_ACCEPT, accepts);
     read_count(CNT_RESTORE, restores);
+    read_count(CNT_ITER, iter);
     adapt_enable(1'b0);
 
     // Gram capture accepted once its build is seen
@@ -1569,7 +1699,8 @@
     captures = engine_entries[ENGINE_CAPTURE];
     builds = engine_entries[ENGINE_GRAM];
     mark_rejects();
-    reg_write(REG_STATUS, (32'h1 << ST_CAP_REJECT) | (32'h1 << ST_REJ_LIMIT));
+    reg_write(REG_STATUS, (32'h1 << ST_CAP_REJECT) | (32'h1 << ST_REJ_LIMIT) |
+                          (32'h1 << ST_ITER_DONE));
     plant.receiver.gain = gain * REJECT_GAIN_SCALE;
     plant.receiver.phase_deg -= REJECT_PHASE_TURN;
     plant.receiver.set_latency(plant.receiver.latency + REJECT_LATENCY);
@@ -1590,6 +1721,8 @@
     expect_count(CNT_ROLLBACK, rollbacks, "ROLLBACK after a rejected reference capture");
     expect_count(CNT_ACCEPT, accepts, "ACCEPT after a rejected reference capture");
     expect_count(CNT_RESTORE, restores, "RESTORE after a rejected reference capture");
+    expect_count(CNT_ITER, iter, "ITER after a rejected reference capture");
+    expect_status(ST_ITER_DONE, 1'b0, "ITER_DONE after a rejected reference capture");
     if (state_word[STATE_TRIAL]) tb_error("trial swapped in after a rejected reference capture");
     run_slots(2);
     trace_record($sformatf("N %0d reject", edge_now()));
@@ -1632,6 +1765,8 @@
     expect_count(CNT_ROLLBACK, rollbacks + 1, "ROLLBACK after a rejected evaluation capture");
     expect_count(CNT_ACCEPT, accepts, "ACCEPT after a rejected evaluation capture");
     expect_count(CNT_RESTORE, restores, "RESTORE after a rejected evaluation capture");
+    expect_count(CNT_ITER, iter + 1, "ITER after a rejected evaluation capture");
+    expect_status(ST_ITER_DONE, 1'b1, "ITER_DONE after a rejected evaluation capture");
     expect_status(ST_REJ_LIMIT, 1'b0, "REJ_LIMIT after single rejections");
     read_kept("evaluation");
     run_slots(2);
@@ -1639,6 +1774,27 @@
     cover_hit("results kept through a rejected evaluation capture");
     adapt_disable();
     wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_reject stop");
+
+    // one more iteration, undisturbed, keeps the trial reason of the failure
+    read_outcome();
+    committed = int'(state_word[STATE_COEF_COMMIT]);
+    adapt_enable(1'b0);
+    wait_outcomes(outcomes + 1, 2 * ITERATION_TIMEOUT, "adapt_reject judged trial");
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_reject judged trial");
+    read_outcome();
+    expect_count(CNT_ITER, iter + 2, "ITER after a judged trial");
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_TRIAL_REASON+:4] != REASON_GAIN)
+      tb_error($sformatf({"ADP_STAT trial reason %0d after a judged trial, %0d from the ",
+                          "failed evaluation before it"}, stat[STAT_TRIAL_REASON+:4],
+                         REASON_GAIN));
+    if (seen_accept > accepts) begin
+      figure("reason_kept", $sformatf("trial accepted, ADP_STAT %08x", stat));
+      cover_hit("trial reason kept through an accepted trial");
+    end else figure("reason_kept", $sformatf("trial rolled back, ADP_STAT %08x", stat));
+    step_checkpoint("eval", committed, stat_before[STAT_HALVINGS+:4] + 1);
+    adapt_disable();
+    poll_for(STATE_POLL * 4);
   endtask
 
   // ==========================================================================
@@ -1652,6 +1808,7 @@
     int        references;
     int        rollbacks;
     int        accepts;
+    int        iter;
     int        deadline;
     real       scale = $pow(10.0, -POWER_STEP_DB / 20.0);
     real       pr;
@@ -1666,6 +1823,8 @@
     references = engine_entries[ENGINE_REFERENCE];
     read_count(CNT_ROLLBACK, rollbacks);
     read_count(CNT_ACCEPT, accepts);
+    read_count(CNT_ITER, iter);
+    expect_status(ST_ITER_DONE, 1'b0, "ITER_DONE before the first judgement");
 
     change_edge = edge_now();
     foreach (source.stream_i[n]) begin
@@ -1689,6 +1848,8 @@
                          engine));
     expect_count(CNT_ROLLBACK, rollbacks, "ROLLBACK after a power change");
     expect_count(CNT_ACCEPT, accepts, "ACCEPT after a power change");
+    expect_count(CNT_ITER, iter, "ITER after a power change");
+    expect_status(ST_ITER_DONE, 1'b0, "ITER_DONE after a power change");
     reg_read(REG_ADP_STAT, stat);
     if (stat[STAT_HALVINGS+:4] != 0)
       tb_error($sformatf("h is %0d after a repeated pair", stat[STAT_HALVINGS+:4]));
@@ -1706,6 +1867,8 @@
     // the repeated pair is judged on equal powers
     wait_outcomes(1, 2 * ITERATION_TIMEOUT, "adapt_power repeated pair");
     wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_power stop");
+    expect_count(CNT_ITER, iter + 1, "ITER after the repeated pair was judged");
+    expect_status(ST_ITER_DONE, 1'b1, "ITER_DONE after the repeated pair was judged");
     if (engine_entries[ENGINE_EVALUATE] < 2)
       tb_error($sformatf("%0d evaluation captures seen, expected 2",
                          engine_entries[ENGINE_EVALUATE]));
@@ -2197,6 +2360,8 @@
     seen_rollback = 0;
     seen_restore = 0;
     seen_iter = 0;
+    steps_ended = 0;
+    steps_unsure = 0;
     seen_fail = 0;
     foreach (seen_reject[reason]) seen_reject[reason] = 0;
     outcomes = 0;

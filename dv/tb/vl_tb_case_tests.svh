@@ -1141,3 +1141,133 @@
     if (four_passes) cover_hit("capture with four interpolation passes");
     if (clamped) cover_hit("delay step clamped downward");
   endtask
+
+  // ==========================================================================
+  // adapt_sample: CAP_QUAL written on either side of its sampling edge
+  // ==========================================================================
+  localparam int CAP_SAMPLE_EDGE = 401;     // CAP_CFG and CAP_QUAL sampled at edge F + 401
+
+  // Frame start of the capture in progress, from the edge its state was first
+  // seen. The state may show a little ahead of the frame start, so the edge
+  // is rounded to the nearest frame start.
+  function int capture_frame_start();
+    int frame_length = 1 << frame_log2;
+    return ((engine_entry_edge + frame_length / 2) / frame_length) * frame_length;
+  endfunction
+
+  // One STEP_ONLY iteration enabled half a frame before frame start F, and a
+  // CAP_QUAL write that completes at edge F + CAP_SAMPLE_EDGE + offset. A read
+  // first times a transfer with no idle cycle, as in adapt_collide.
+  task qual_write_at(bit [31:0] qual, int offset, string what, output int frame);
+    int        frame_length = 1 << frame_log2;
+    int        target;
+    int        called;
+    int        lead;
+    int        written;
+    bit [31:0] value;
+    frame = (edge_now() / frame_length + 2) * frame_length;
+    target = frame + CAP_SAMPLE_EDGE + offset;
+    run_until(frame - frame_length / 2);
+    adapt_enable(1'b0, 1'b1);
+    run_until(frame - frame_length / 4);
+    called = edge_now();
+    master.skip_idle = 1'b1;
+    reg_read(REG_ID, value);
+    lead = master.done_edge - called;
+    run_until(target - lead);
+    master.skip_idle = 1'b1;
+    reg_write(REG_CAP_QUAL, qual);
+    written = master.done_edge;
+    if (written != target)
+      tb_error($sformatf("%s: CAP_QUAL write completed at edge %0d, wanted %0d", what, written,
+                         target));
+    poll_state();
+    figure({"sample ", what}, $sformatf("CAP_QUAL %08x written at edge %0d, frame start %0d + %0d",
+                                        qual, written, frame, written - frame));
+    if (engine != ENGINE_CAPTURE || capture_frame_start() != frame)
+      tb_error($sformatf({"%s: engine in state %0d, first seen at edge %0d, after the write, ",
+                          "so no capture of frame start %0d is in progress"}, what, engine,
+                         engine_entry_edge, frame));
+  endtask
+
+  // Waits for the first GAIN rejection after the count given
+  task wait_gain_reject(int earlier, string what);
+    int count = earlier;
+    int deadline = edge_now() + ITERATION_TIMEOUT;
+    while (count == earlier && edge_now() < deadline && error_count == 0) begin
+      poll_for(STATE_POLL * 4);
+      read_count(CNT_REJ_GAIN, count);
+    end
+    if (count == earlier) end_test($sformatf("%s: capture not rejected", what));
+  endtask
+
+  // The receiver gain of 0.71 passes the reset GAIN_MIN of 0.5 and fails
+  // REJECT_GAIN_MIN. A write that completes at edge F + 400 decides the
+  // capture of frame start F, and one at F + 401 only the next capture.
+  task test_adapt_sample();
+    int        frame;
+    int        gain_rejects;
+    int        other_before;
+    int        other;
+    int        iter;
+    int        value;
+    bit [31:0] qual_reset;
+    bit [31:0] qual_high;
+    bit [31:0] stat;
+    adapt_setup(ADAPT_SLOTS, 2500000);
+    run_until(1000);
+    reg_read(REG_CAP_QUAL, qual_reset);
+    qual_high = qual_reset;
+    qual_high[23:16] = 8'(REJECT_GAIN_MIN);
+    other_before = 0;
+    for (int index = CNT_REJ_CLIP; index <= CNT_REJ_GAIN; index++) begin
+      read_count(index, value);
+      if (index != CNT_REJ_GAIN) other_before += value;
+    end
+
+    // GAIN_MIN raised at F + 400: that capture is rejected
+    read_count(CNT_REJ_GAIN, gain_rejects);
+    read_count(CNT_ITER, iter);
+    qual_write_at(qual_high, -1, "raise at F+400", frame);
+    wait_gain_reject(gain_rejects, "capture with GAIN_MIN raised at F+400");
+    if (error_count != 0) return;
+    expect_count(CNT_REJ_GAIN, gain_rejects + 1, "REJ_GAIN after the capture of the raise");
+    expect_count(CNT_ITER, iter, "ITER after a rejected Gram capture");
+    if (engine_entries[ENGINE_GRAM] != 0) tb_error("Gram build after a raise at F+400");
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_REASON+:4] != REASON_GAIN)
+      tb_error($sformatf("ADP_STAT reason %0d after the capture of the raise", stat[STAT_REASON+:4]));
+    cover_hit("capture setting written at F+400");
+
+    // the retry may be running and is discarded, but still counted
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_sample stop");
+    poll_for(STATE_POLL * 64);
+    read_count(CNT_REJ_GAIN, gain_rejects);
+    read_count(CNT_ITER, iter);
+
+    // GAIN_MIN restored at F + 401: that capture is still rejected, the next
+    // one is accepted and solved
+    qual_write_at(qual_reset, 0, "restore at F+401", frame);
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_sample step");
+    if (error_count != 0) return;
+    step_checkpoint("step");
+    expect_count(CNT_REJ_GAIN, gain_rejects + 1, "REJ_GAIN after the capture of the restore");
+    expect_count(CNT_ITER, iter + 1, "ITER after the step");
+    figure("sample_step", $sformatf("step solved from the capture of frame start %0d, restore before %0d",
+                                    capture_frame, frame));
+    if (capture_frame <= frame)
+      tb_error($sformatf("step solved from the capture of frame start %0d, not after %0d",
+                         capture_frame, frame));
+    cover_hit("capture setting written at F+401");
+    adapt_disable();
+    poll_state();
+
+    other = 0;
+    for (int index = CNT_REJ_CLIP; index <= CNT_REJ_GAIN; index++) begin
+      read_count(index, value);
+      if (index != CNT_REJ_GAIN) other += value;
+    end
+    if (other != other_before) tb_error("captures rejected for a reason other than GAIN");
+  endtask
+

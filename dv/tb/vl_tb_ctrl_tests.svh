@@ -38,6 +38,8 @@
     seen_accept = 0;
     seen_rollback = 0;
     seen_iter = 0;
+    steps_ended = 0;
+    steps_unsure = 0;
     seen_fail = 0;
     foreach (seen_reject[reason]) seen_reject[reason] = 0;
     outcomes = 0;

@@ -1543,6 +1543,7 @@ class vl_tests extends vl_env;
       "adapt_bypass": test_adapt_bypass();
       "adapt_capread": test_adapt_capread();
       "adapt_passes": test_adapt_passes();
+      "adapt_sample": test_adapt_sample();
       "soak":        test_soak();
       default:       end_test({"unknown test ", test_name});
     endcase
