@@ -549,24 +549,20 @@ def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0, gi_offset=0,
             for lag in range(params.memory):
                 singles.append((0x400 + 0x200 * bank + 4 * (8 * k + lag),
                                 word(coef_i[k, lag], coef_q[k, lag])))
-    for addr, value in singles:
-        steps.append((edge, "R", addr, 0, 0))
-        reads.append(value)
-        edge += 3
+    def read_all(edge, pairs):
+        for addr, value in pairs:
+            steps.append((edge, "R", addr, 0, 0))
+            reads.append(value)
+            edge += 3
+        return edge
+
+    edge = read_all(edge, singles)
     additions = {edge: ["N %d %s" % (edge, kind)]}
     if held:
-        edge += 300
-        for addr, value in held:
-            steps.append((edge, "R", addr, 0, 0))
-            reads.append(value)
-            edge += 3
+        edge = read_all(edge + 300, held)
         additions[edge] = ["N %d held %s" % (edge, held_capture)]
     if later:
-        edge += 300
-        for addr, value in later:
-            steps.append((edge, "R", addr, 0, 0))
-            reads.append(value)
-            edge += 3
+        edge = read_all(edge + 300, later)
         additions[edge] = ["N %d reject" % edge]
 
     x_i, x_q = random_samples(STEP_SLOTS, 3000.0)
