@@ -1259,19 +1259,13 @@ generator, starts two cycles apart
 start in the last tap of a pulse, all six   ``vl_cpg_chk`` cover properties
 generators running
 pair judged at low drive                    ``vl_seq_chk`` cover property
-==========================================  ===================================================
-
-The testbench counts further names that ``dv/cover_points.txt`` does not
-list, so ``make coverage`` does not hold them. They are listed below.
-
-==========================================  ===================================================
-Counted name                                Counted by
-==========================================  ===================================================
 identity coefficients with no valid pulse,  ``passthrough``
 bypass with all carriers disabled
 weight seeded at a commit, weight kept at   CFR and fair-share tests
 a commit
 commit discards a pending update            ``fsc_retune``
+CMD.COMMIT 1 to 4 edges after the decision  ``fsc_commit_edge``
+and at and one edge before the apply edge
 weight update decided, threshold raised,    fair-share tests
 threshold lowered
 silent carrier left out                     ``fsc_silent``
@@ -1288,13 +1282,15 @@ raise, weight, commit
 delay at its upper limit, delay at its      ``adapt_delay``
 lower limit
 step on a rank-deficient Gram matrix        ``adapt_solve``
-failed solve                                ``adapt_solve``, only as a failure
 reset in traffic, input burst without       ``soak``
 gaps, commit while adapting, host set
 after the engine stopped, adaptation
 started, adaptation stopped, trial judged,
 fair-share controller stopped
 ==========================================  ===================================================
+
+The testbench also counts ``failed solve``, which only a failing top-level
+run reaches, so ``dv/cover_points.txt`` does not list it.
 
 The counter overflow at ``0x7FFFFFFF`` is not reached, and a shadow write
 completes at exactly edge ``F-1`` only when a polled write lands there. The
