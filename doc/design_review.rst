@@ -197,21 +197,21 @@ R4-9    The class-0 prototype falls only 13 dB at     medium     Kaiser window o
                                                                                                                  are known failures
 R4-10   A step of 0.5 left the weakly excited         medium     ``MU`` resets to 1.0 (section 8.1). The         ``adapt_fresh_full``,
         high-order directions short, so the window               remaining scatter of about 1.4 dB between       ``adapt_fresh_full2``,
-        right after a 0.5 dB drift read -44.7 dBc                windows belongs to the measurement              ``adapt_fresh_long`` (-45.34 dBc at the
+        right after a 0.5 dB drift read -44.7 dBc                windows belongs to the measurement              ``adapt_fresh_long`` (-45.32 dBc at the
                                                                                                                  drift)
 R4-11   Four-pass captures and a rollback took        high       After a rollback the kept step is written       ``iter_cycles``, ``iter_cycles_short``,
         276,348 cycles between ``ITER`` advances                 again with the new ``h``, without a capture or  ``vl_nwt_tb`` (``kept_step``).
                                                                  solve (section 7.5)                             ``iter_cycles_passes`` is a known failure,
                                                                                                                  because 2 of 26 reference captures end
                                                                                                                  after one pass, though every interval
-                                                                                                                 stayed within 243,602 cycles. A rejected
+                                                                                                                 stayed within 243,609 cycles. A rejected
                                                                                                                  capture or a repeated pair can still take
                                                                                                                  an iteration past 250,000 (262,165 seen)
 R4-12   The iteration time left out the wait for a    low        Measured between successive ``ITER`` advances,  ``iter_cycles``, ``iter_cycles_short``.
         capture slot                                             waits included, and failed past 250,000         The first advance after ``ADAPT_EN`` is
                                                                                                                  recorded but not judged, and with
                                                                                                                  four-pass captures it misses the target
-                                                                                                                 (295,968 cycles)
+                                                                                                                 (295,892 cycles)
 R4-13   No test reached a capture rejected for a      medium     Test added. Bypass set inside a capture         ``adapt_bypass``, ``make coverage``. No
         DPD-bypassed sample (DR-04)                              rejects it. Clearing bypass just before a       test reaches the retry after such a
                                                                  frame start never put a bypassed sample into a  rejection

@@ -1157,7 +1157,7 @@ Test                    Make target       Result of the last run
                                           ``SHARE`` of the class-0 carrier tracks the
                                           matched filter to 0.50 dB, at its limit
 ``iter_cycles_passes``  ``make targets``  2 of 26 reference captures ended the alignment
-                                          after one pass, every interval within 243,602
+                                          after one pass, every interval within 243,609
                                           edges
 ======================  ================  ==================================================
 
