@@ -301,8 +301,8 @@ R5-13   The gate-level CFR hold probe named a flop    low        A kept copy of 
 R5-14   The header check compared addresses and       low        A sweep of the register unit in two builds      ``make test-header`` (589 fields), a
         reset words only, so a wrong field mask or               gives the bits each word stores, returns or     header with one mask or one shift
         shift in the C header passed                             acts on, and every field is compared            changed, run by hand
-R5-15   CI took 2,255 s on eight cores and would      medium     Verilator functions split at 1,000              ``.ci/run`` on two cores (4,631 s) and
-        pass two hours on two: each Verilator build              statements and compiled at -O1, no zero-delay   on six (1,854 s), 815 passed, 0 failed,
+R5-15   CI took 2,255 s on eight cores and would      medium     Verilator functions split at 1,000              ``.ci/run`` on two cores (5,159 s) and
+        pass two hours on two: each Verilator build              statements and compiled at -O1, no zero-delay   on six (2,206 s), 942 passed, 0 failed,
         spent about 1,100 CPU seconds compiling, the             scheduling, both simulators in one job pool     known failures counted apart
         checker delay lines cost Verilator a copy of             ordered by recorded CPU seconds, mutants run
         every stage per edge, and mutants ran one at             side by side, checker delay lines kept in
