@@ -26,35 +26,27 @@ MARGIN_SHIFT = 16
 SHOWN_COEFFICIENTS = 4
 
 
-class KeptResults:
-    """ADP_GINV and ADP_DELAY of the last accepted capture, as the model expects them."""
-
-    def __init__(self, ginv, delay, source):
-        self.ginv = ginv
-        self.delay = delay
-        self.source = source
-
-
-RESET_RESULTS = KeptResults(0, 0, "reset")
-
-# ADP_EREF and ADP_PREF change only at an accepted reference capture, ADP_ETRIAL and
+# ADP_GINV and ADP_DELAY change only at an accepted capture that is checked or read,
+# ADP_EREF and ADP_PREF only at an accepted reference capture, ADP_ETRIAL and
 # ADP_PTRIAL only at an accepted evaluation capture
-POWER_NAMES = {ADDR_ADP_EREF: "ADP_EREF", ADDR_ADP_ETRIAL: "ADP_ETRIAL",
-               ADDR_ADP_PREF: "ADP_PREF", ADDR_ADP_PTRIAL: "ADP_PTRIAL"}
+REGISTER_NAMES = {ADDR_ADP_GINV: "ADP_GINV", ADDR_ADP_DELAY: "ADP_DELAY",
+                  ADDR_ADP_EREF: "ADP_EREF", ADDR_ADP_ETRIAL: "ADP_ETRIAL",
+                  ADDR_ADP_PREF: "ADP_PREF", ADDR_ADP_PTRIAL: "ADP_PTRIAL"}
+RESULTS = (ADDR_ADP_GINV, ADDR_ADP_DELAY)
+POWERS = (ADDR_ADP_EREF, ADDR_ADP_ETRIAL, ADDR_ADP_PREF, ADDR_ADP_PTRIAL)
 REFERENCE_POWERS = (ADDR_ADP_EREF, ADDR_ADP_PREF)
-TRIAL_POWERS = (ADDR_ADP_ETRIAL, ADDR_ADP_PTRIAL)
 
 
-class KeptPower:
-    """A power register as the model expects it to be held, value None when unknown."""
+class Kept:
+    """A register as the model expects it to be held, value None when unknown."""
 
     def __init__(self, value, source):
         self.value = value
         self.source = source
 
 
-def reset_powers():
-    return {addr: KeptPower(0, "reset") for addr in POWER_NAMES}
+def unknown(addrs, source):
+    return {addr: Kept(None, source) for addr in addrs}
 
 
 def word(low, high):
@@ -74,29 +66,25 @@ def check_segment(segment, params, readback=None):
     readback = readback or Readback(segment.apb, params)
     result = SegmentResult()
     previous = -1
-    kept = RESET_RESULTS
-    powers = reset_powers()
+    kept = {addr: Kept(0, "reset") for addr in REGISTER_NAMES}
     for point in segment.checkpoints:
         where = "segment %d edge %d %s" % (segment.index, point.edge, point.kind)
         if point.kind == "reject":
-            check_kept(segment, readback, point, previous, kept, result)
-            check_powers_kept(readback, point, previous, powers, POWER_NAMES, where, result)
+            check_held(readback, point, previous, kept, REGISTER_NAMES, where, result)
         elif point.kind == "held":
-            kept = held_results(segment, readback, point, previous, result)
             where += " " + point.capture
-            if point.capture == "gram":
-                check_powers_kept(readback, point, previous, powers, POWER_NAMES, where, result)
-            else:
-                check_powers_kept(readback, point, previous, powers, TRIAL_POWERS, where, result)
-                powers.update(powers_as_read(readback, point, previous, REFERENCE_POWERS,
-                                             where, result, needed=True))
+            taken = RESULTS if point.capture == "gram" else RESULTS + REFERENCE_POWERS
+            check_held(readback, point, previous, kept,
+                       [addr for addr in POWERS if addr not in taken], where, result)
+            kept.update(as_read(readback, point, previous, taken, where, result, needed=True))
         else:
-            kept, step = check_point(segment, params, readback, point, previous, result)
-            powers.update(powers_as_read(readback, point, previous, POWER_NAMES, where, result))
+            results, step = check_point(segment, params, readback, point, previous, result)
+            kept.update(results)
+            kept.update(as_read(readback, point, previous, POWERS, where, result))
             if point.kind == "eval" and step is not None:
                 for addr, exact in ((ADDR_ADP_ETRIAL, step.energy), (ADDR_ADP_PTRIAL, step.power)):
-                    powers[addr] = KeptPower(binary32_bits(float(exact)),
-                                             "the model at edge %d" % point.edge)
+                    kept[addr] = Kept(binary32_bits(float(exact)),
+                                      "the model at edge %d" % point.edge)
         previous = point.edge
     previous = -1
     for judgement in segment.judgements:
@@ -106,8 +94,8 @@ def check_segment(segment, params, readback=None):
 
 
 def check_point(segment, params, readback, point, previous, result):
-    """Checks one accepted capture and returns its results, or None when unknown, and its
-    step reference, or None when it could not be formed."""
+    """Checks one accepted capture and returns ADP_GINV and ADP_DELAY as the model expects
+    them held, and its step reference, or None when it could not be formed."""
     where = "segment %d edge %d %s" % (segment.index, point.edge, point.kind)
     size = params.capture + HISTORY
 
@@ -125,21 +113,24 @@ def check_point(segment, params, readback, point, previous, result):
         problems.append("ADP_GINV not read since the previous check point")
     if problems:
         result.uncovered.append((point.edge, "check point %s: %s" % (where, ", ".join(problems))))
-        return None, None
+        return unknown(RESULTS, "the capture at edge %d was not checked" % point.edge), None
 
     gi = (to_signed(ginv, 16), to_signed(ginv >> 16, 16))
     expected_gi = gain_inverse(*u, *y)
     if expected_gi is None:
         result.uncovered.append((point.edge, "check point %s: Ag is zero, so gi is undefined"
                                  % where))
-        return None, None
+        return unknown(RESULTS, "gi undefined at edge %d" % point.edge), None
     if gi == expected_gi:
         result.lines.append("NEWTON %s: ADP_GINV (%d, %d) matches P/Ag" % (where, *gi))
     else:
         result.faults.append((point.edge, "ADP_GINV at %s expected (%d, %d) from P/Ag, seen "
                               "(%d, %d)" % (where, *expected_gi, *gi)))
+    source = "the check point at edge %d" % point.edge
     delay = readback.last_read(ADDR_ADP_DELAY, point.edge, previous)
-    kept = KeptResults(word(*expected_gi), delay, "the check point at edge %d" % point.edge)
+    kept = {ADDR_ADP_GINV: Kept(word(*expected_gi), source),
+            ADDR_ADP_DELAY: Kept(delay, source if delay is not None
+                                 else "no read at " + source)}
 
     lambda_register = readback.value_at(ADDR_ADP_LAMBDA, point.edge)
     try:
@@ -160,100 +151,51 @@ def check_point(segment, params, readback, point, previous, result):
 # -----------------------------------------------------------------------------
 # Results kept through rejected captures
 # -----------------------------------------------------------------------------
-def held_results(segment, readback, point, previous, result):
-    """Results of an accepted capture whose memories could not be read, as read before the
-    check point, or None when a register was not read."""
-    where = "segment %d edge %d held" % (segment.index, point.edge)
-    ginv = readback.last_read(ADDR_ADP_GINV, point.edge, previous)
-    delay = readback.last_read(ADDR_ADP_DELAY, point.edge, previous)
-    missing = [name for name, value in (("ADP_GINV", ginv), ("ADP_DELAY", delay))
-               if value is None]
-    if missing:
-        result.uncovered.append((point.edge, "check point %s: %s not read since the previous "
-                                 "check point" % (where, ", ".join(missing))))
-        return None
-    result.lines.append("KEPT %s: ADP_GINV %08x and ADP_DELAY %08x taken as read"
-                        % (where, ginv, delay))
-    return KeptResults(ginv, delay, "the values read before edge %d" % point.edge)
-
-
-def check_kept(segment, readback, point, previous, kept, result):
-    where = "segment %d edge %d reject" % (segment.index, point.edge)
-    if kept is None:
-        result.uncovered.append((point.edge, "check point %s: the last accepted capture was "
-                                 "not checked" % where))
-        return
-    checked = 0
-    for name, addr, expected in (("ADP_GINV", ADDR_ADP_GINV, kept.ginv),
-                                 ("ADP_DELAY", ADDR_ADP_DELAY, kept.delay)):
-        reads = readback.reads_between(addr, previous, point.edge)
-        if not reads:
-            result.uncovered.append((point.edge, "check point %s: %s not read since the "
-                                     "previous check point" % (where, name)))
-            continue
-        if expected is None:
-            result.uncovered.append((point.edge, "check point %s: %s not read at %s"
-                                     % (where, name, kept.source)))
-            continue
-        wrong = [(edge, data) for edge, data in reads if data != expected]
-        checked += 1
-        if not wrong:
-            result.lines.append("KEPT %s: %d reads of %s hold %08x from %s"
-                                % (where, len(reads), name, expected, kept.source))
-            continue
-        cases = ["edge %d read %08x" % case for case in wrong[:SHOWN_COEFFICIENTS]]
-        result.faults.append((point.edge, "%s at %s: %d of %d reads differ from %08x from %s "
-                              "(%s)" % (name, where, len(wrong), len(reads), expected,
-                                        kept.source, "; ".join(cases))))
-    if checked:
-        result.checked += 1
-
-
-def powers_as_read(readback, point, previous, addrs, where, result, needed=False):
-    """Power registers taken as last read before the check point. A register not read is
-    unknown from here on, and where it is needed the check point is not covered."""
+def as_read(readback, point, previous, addrs, where, result, needed=False):
+    """Registers taken as last read before the check point. A register not read is unknown
+    from here on, and where it is needed the check point is not covered."""
     taken = {}
     for addr in addrs:
         value = readback.last_read(addr, point.edge, previous)
         if value is None:
-            taken[addr] = KeptPower(None, "no read at the check point at edge %d" % point.edge)
+            taken[addr] = Kept(None, "no read at the check point at edge %d" % point.edge)
             if needed:
                 result.uncovered.append((point.edge, "check point %s: %s not read since the "
-                                         "previous check point" % (where, POWER_NAMES[addr])))
+                                         "previous check point" % (where, REGISTER_NAMES[addr])))
             continue
-        taken[addr] = KeptPower(value, "the value read before edge %d" % point.edge)
+        taken[addr] = Kept(value, "the value read before edge %d" % point.edge)
         if needed:
-            result.lines.append("KEPT %s: %s %08x taken as read" % (where, POWER_NAMES[addr],
+            result.lines.append("KEPT %s: %s %08x taken as read" % (where, REGISTER_NAMES[addr],
                                                                       value))
     return taken
 
 
-def check_powers_kept(readback, point, previous, powers, addrs, where, result):
-    """Every read of the power registers since the previous check point against the values
-    kept, which a rejected capture, a Gram capture and a discarded capture leave."""
+def check_held(readback, point, previous, kept, addrs, where, result):
+    """Every read of the registers since the previous check point against the values kept,
+    which a rejected capture, a Gram capture and a discarded capture leave."""
     checked = 0
     for addr in addrs:
-        name = POWER_NAMES[addr]
-        kept = powers[addr]
+        name = REGISTER_NAMES[addr]
+        held = kept[addr]
         reads = readback.reads_between(addr, previous, point.edge)
         if not reads:
             result.uncovered.append((point.edge, "check point %s: %s not read since the "
                                      "previous check point" % (where, name)))
             continue
-        if kept.value is None:
+        if held.value is None:
             result.uncovered.append((point.edge, "check point %s: %s unknown, %s"
-                                     % (where, name, kept.source)))
+                                     % (where, name, held.source)))
             continue
         checked += 1
-        wrong = [(edge, data) for edge, data in reads if data != kept.value]
+        wrong = [(edge, data) for edge, data in reads if data != held.value]
         if not wrong:
             result.lines.append("KEPT %s: %d reads of %s hold %08x from %s"
-                                % (where, len(reads), name, kept.value, kept.source))
+                                % (where, len(reads), name, held.value, held.source))
             continue
         cases = ["edge %d read %08x" % case for case in wrong[:SHOWN_COEFFICIENTS]]
         result.faults.append((point.edge, "%s at %s: %d of %d reads differ from %08x from %s "
-                              "(%s)" % (name, where, len(wrong), len(reads), kept.value,
-                                        kept.source, "; ".join(cases))))
+                              "(%s)" % (name, where, len(wrong), len(reads), held.value,
+                                        held.source, "; ".join(cases))))
     if checked:
         result.checked += 1
 
