@@ -280,9 +280,14 @@ the shadow budgets of the carriers whose shadow ``ENABLE`` is set:
 
 * a carrier with shadow ``ENABLE`` clear has ``v_c = 0``,
 * a carrier enabled both in force and in its shadow keeps its weight,
-  ``v_c = w_c``, also when its frequency, class or budget changes,
-* a newly enabled carrier is seeded from its budget,
-  ``v_c = floor(B_c * 16384 / SB)``, or zero when ``SB`` is zero.
+  ``v_c = w_c``, also when its frequency, class or budget changes, unless
+  the weights so kept sum to zero,
+* a newly enabled carrier, and every kept carrier when the kept weights sum
+  to zero, is seeded from its budget, ``v_c = floor(B_c * 16384 / SB)``, or
+  zero when ``SB`` is zero.
+
+A commit therefore leaves some weight nonzero whenever an enabled carrier
+has a nonzero budget.
 
 The new weights take effect, and read back in ``WEIGHT``, at the frame start
 that applies the commit. A weight update of the controller (section 5.5) takes
@@ -675,16 +680,27 @@ repeat until the delay settles.
    content. The terms are evaluated in binary32, with round to nearest even
    and subnormals flushed to zero, in an order that is not specified, so an
    exact evaluation can differ from ``t`` by one unit, or more when the fit
-   is ill-conditioned. When ``|t| <= 4``, alignment ends with the ``y`` of
-   this pass. Otherwise ``t`` is clamped to -4096 .. 4096, ``d`` becomes
-   ``d + t/256`` saturated to -8192/256 .. 8191/256, and step 3 is repeated.
-   The fourth interpolation pass ends alignment without a step. The wide
+   is ill-conditioned. When ``|t| <= 4``, alignment ends, and the final
+   delay is ``d_f = d + t/256``. Otherwise ``t`` is clamped to -4096 .. 4096,
+   ``d`` becomes ``d + t/256``, and step 3 is repeated. The fourth
+   interpolation pass ends alignment in either case, with ``d_f = d`` when
+   its ``|t|`` is above 4. Every new ``d`` and ``d_f`` is saturated to
+   -8192/256 .. 8191/256. The wide
    clamp is needed because the correlation peak of a narrow carrier is flat,
    so ``l*`` can lie several samples from the delay, while the fitted step
    stays accurate over that distance. The saturation keeps every
    interpolator tap inside the recorded samples.
-#. Gain. Over the processing range of the last pass, ``G = Ag/P`` gives its
-   inverse ``gi = 1/G``, stored in Q2.14 (rounded, saturated).
+#. Gain. With ``Ag`` and ``v2`` of the last pass and ``tau = d_f - d`` in
+   samples, ``G = (Ag - tau*v2)/P``. The term ``tau*v2`` is the first-order
+   change of ``Ag`` over the final step, so ``G`` is the gain at ``d_f``. It
+   is evaluated in binary32 like the step and gives ``gi = 1/G``, stored in
+   Q2.14 (rounded, saturated). Because ``G`` is a first-order estimate,
+   ``gi`` can differ by one LSB from ``P/Ag`` of the final ``y``.
+#. Final pass. One more interpolation pass, with the taps of step 3 at
+   ``d_f``, writes the final ``y`` into the aligned memory, and the error and
+   powers of section 7.3 are formed from that ``y`` in the same pass. The
+   error power therefore measures the coefficient set at the fitted delay
+   rather than the residual of the last step.
 
 The fit sums are listed below, each over ``n = 8 .. CAP_DEPTH+7``.
 
@@ -703,8 +719,8 @@ Sum     Definition
 ======  ==========================
 
 The final ``y`` stays in the aligned memory. A capture is rejected (GAIN)
-after the last pass when ``|G|`` is out of range. An accepted capture reports
-``gi`` in ``ADP_GINV`` and ``d`` in ``ADP_DELAY``, and a rejected one leaves
+before the final pass when ``|G|`` is out of range. An accepted capture reports
+``gi`` in ``ADP_GINV`` and ``d_f`` in ``ADP_DELAY``, and a rejected one leaves
 both registers as they were.
 
 7.3 Error and powers
@@ -929,7 +945,7 @@ Addr     Name          Access  Reset         Fields
                                              capture
 0x064    ADP_PREF      RO      0             reference input power ``P_r``, binary32
 0x068    ADP_PTRIAL    RO      0             trial input power ``P_t``, binary32
-0x06C    ADP_DELAY     RO      0             [15:0] delay ``d`` of the last accepted
+0x06C    ADP_DELAY     RO      0             [15:0] delay ``d_f`` of the last accepted
                                              capture, signed Q8.8
 =======  ============  ======  ============  =========================================
 
