@@ -52,9 +52,10 @@ module vl_act #(
   localparam integer ACT_SHIFT_1 = VL_COEF_F1 - VL_ACC_GUARD;  // 11
   localparam integer ACT_SHIFT_K = VL_COEF_FK - VL_ACC_GUARD;  // 9
   localparam integer ACT_PART_W = ACT_PROD_W - ACT_SHIFT_K;  // 23
+  localparam integer ACT_TERM_W = ACT_PART_W + 1;  // 24
   localparam integer ACT_TREE_LEVELS = $clog2(VL_MAX_ORDER * VL_MAX_MEMORY + 1);
   localparam integer ACT_LEAVES = 1 << ACT_TREE_LEVELS;
-  localparam integer ACT_SUM_W = ACT_PART_W + ACT_TREE_LEVELS;  // 29
+  localparam integer ACT_SUM_W = ACT_TERM_W + ACT_TREE_LEVELS;  // 30
   localparam integer ACT_FILL_W = $clog2(VL_BASIS_LAT + 1);
 
   localparam [ACT_SUM_W-1:0] ACT_ROUND = 1 << (VL_ACC_GUARD - 1);
@@ -470,8 +471,8 @@ module vl_act #(
         reg         [           ACT_PART_W-1:0] act_ii_s37;
         reg         [           ACT_PART_W-1:0] act_ri_s37;
         reg         [           ACT_PART_W-1:0] act_ir_s37;
-        reg         [           ACT_PART_W-1:0] act_term_re_s38;
-        reg         [           ACT_PART_W-1:0] act_term_im_s38;
+        reg         [           ACT_TERM_W-1:0] act_term_re_s38;
+        reg         [           ACT_TERM_W-1:0] act_term_im_s38;
 
         assign act_a_re = $signed(act_coef_s36[ENTRY*ACT_IQ_W+:VL_COEF_W]);
         assign act_a_im = $signed(act_coef_s36[ENTRY*ACT_IQ_W+VL_COEF_W+:VL_COEF_W]);
@@ -499,17 +500,21 @@ module vl_act #(
           act_ir_s37 <= act_ir_part;
         end
 
-        // Shifted products stay within 2^21, so a 23-bit term never wraps
+        // A shifted product lies in -2^21 to +2^21, and +2^21 comes only
+        // from -32768 * -32768. Two of them make a t_im of 2^22, so the
+        // parts are sign-extended to a 24-bit term.
         always @(posedge clk) begin
-          act_term_re_s38 <= act_rr_s37 - act_ii_s37;
-          act_term_im_s38 <= act_ri_s37 + act_ir_s37;
+          act_term_re_s38 <= {act_rr_s37[ACT_PART_W-1], act_rr_s37} -
+              {act_ii_s37[ACT_PART_W-1], act_ii_s37};
+          act_term_im_s38 <= {act_ri_s37[ACT_PART_W-1], act_ri_s37} +
+              {act_ir_s37[ACT_PART_W-1], act_ir_s37};
         end
 
         assign act_leaf_re[ENTRY*ACT_SUM_W+:ACT_SUM_W] = {
-          {ACT_TREE_LEVELS{act_term_re_s38[ACT_PART_W-1]}}, act_term_re_s38
+          {ACT_TREE_LEVELS{act_term_re_s38[ACT_TERM_W-1]}}, act_term_re_s38
         };
         assign act_leaf_im[ENTRY*ACT_SUM_W+:ACT_SUM_W] = {
-          {ACT_TREE_LEVELS{act_term_im_s38[ACT_PART_W-1]}}, act_term_im_s38
+          {ACT_TREE_LEVELS{act_term_im_s38[ACT_TERM_W-1]}}, act_term_im_s38
         };
       end
     end
