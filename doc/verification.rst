@@ -1139,11 +1139,18 @@ Check                        Passes when
 4.7 Known failures
 ------------------
 
-The tests below failed in their last runs and are named in
-``dv/cases/known_failures.txt`` with the reason. They stay in their lists.
-``dv/run_tests.py`` reports each as ``KNOWN-FAIL`` with the listed reason
-and does not count it as a failure, and a listed test that passes is
-reported as such. The figures are those given in the list.
+The tests below failed in their last runs and stay in their lists. Each is
+named in ``dv/cases/known_failures.txt`` with the measures of the targets it
+misses and the reason. ``dv/run_tests.py`` reports a listed test as
+``KNOWN-FAIL``, and does not count it as a failure, only when the measures of
+its missed targets are exactly those of its line and nothing else failed. A
+missed target is a ``TARGET`` line of the model check marked ``MISSED``, or a
+testbench error that begins ``target NAME missed``. Any other failure of a
+listed test fails the run as it would for any test. This includes a model
+mismatch, an assertion, a watchdog or time-out, a nonzero exit of the
+simulator, a missing trace or check log and a target that could not be
+measured. A listed test that passes is reported as such. The figures are
+those given in the list.
 
 ======================  ================  ==================================================
 Test                    Make target       Result of the last run

@@ -6,9 +6,9 @@
 
 A test passes when the simulation prints "TEST <name> PASS", exits 0, and the
 model check accepts its trace. The simulator command is a template with the
-fields {flist}, {top}, {seed}, {defines} and {plusargs}. A failing test named
-in the known-failure list is reported with its listed reason and is not
-counted as a failure.
+fields {flist}, {top}, {seed}, {defines} and {plusargs}. A test of the
+known-failure list that fails is not counted as a failure when its missed
+targets are exactly the measures of its line and nothing else failed.
 
 The simulator and Verilator can run the list together from one pool of jobs.
 Jobs start longest first, by the CPU seconds of the cost list, and every run
@@ -48,6 +48,10 @@ VERILATOR_RANDOM_INIT = ["+verilator+rand+reset+2"]
 VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user", os.path.join(ROOT, "dv", "coverage.vlt")]
 COVERAGE_FILE = "coverage.dat"
 POLL_SECONDS = 0.2
+# The testbench prints its first 20 errors only, so a run that prints that
+# many can hide an error that names no target.
+TB_ERROR_LINES = 20
+MEASURE = r"[a-z][a-z0-9_]*"
 
 
 # ----------------------------------------------------------------------------
@@ -84,14 +88,18 @@ def list_lines(path):
 
 
 def read_known(path):
+    """Measures and reason of each listed test, by name."""
     known = {}
     if not os.path.exists(path):
         return known
     for number, line in list_lines(path):
-        fields = line.split(None, 1)
-        if len(fields) < 2:
-            sys.exit(f"{path}:{number}: expected a test name and a reason")
-        known[fields[0]] = fields[1]
+        fields = line.split(None, 2)
+        if len(fields) < 3 or not re.fullmatch(rf"{MEASURE}(,{MEASURE})*", fields[1]):
+            sys.exit(f"{path}:{number}: expected a test name, measures joined by commas "
+                     "and a reason")
+        if fields[0] in known:
+            sys.exit(f"{path}:{number}: {fields[0]} listed twice")
+        known[fields[0]] = (frozenset(fields[1].split(",")), fields[2])
     return known
 
 
@@ -282,18 +290,53 @@ def sim_verdict(test, folder, status):
     return True, ""
 
 
+def missed_targets(test, folder, status):
+    """Measures whose missed targets alone failed a run, or None if anything else failed.
+
+    The model check names a missed target of the trace in a MISMATCH line, and
+    the testbench names its own in an error line "target NAME missed: ...".
+    """
+    if status != 0:
+        return None
+    task = re.escape(test.test_task)
+    log = open(os.path.join(folder, "sim.log"), errors="replace").read()
+    errors = [error.strip() for error in re.findall(r"^ERROR (.*)$", log, re.M)]
+    result = [line.strip() for line in re.findall(rf"^TEST {task} (.*)$", log, re.M)]
+    expected = f"FAIL {errors[0]}" if errors else "PASS"
+    if result != [expected] or len(errors) >= TB_ERROR_LINES:
+        return None
+    missed = set()
+    for error in errors:
+        named = re.match(rf"target ({MEASURE}) missed:", error)
+        if not named:
+            return None
+        missed.add(named.group(1))
+
+    check = os.path.join(folder, "check.log")
+    if not os.path.exists(check):
+        return None
+    log = open(check, errors="replace").read()
+    summary = re.search(r"^check_trace: (PASS|FAIL (\d+) mismatches) \(", log, re.M)
+    targets = re.findall(rf"^MISMATCH segment \d+ edge \d+: target T \S+ ({MEASURE}) \S+ \S+ "
+                         r"missed$", log, re.M)
+    if (not summary or len(targets) != int(summary.group(2) or 0)
+            or re.search(r"^NOT COVERED ", log, re.M)):
+        return None
+    return missed | set(targets)
+
+
 def run_one(engine, test, arguments, binary=None):
-    """Run one test in one engine; return (passed, reason, wall s, CPU s)."""
+    """Run one test in one engine; return (passed, reason, wall s, CPU s, missed targets)."""
     out = arguments.verilator_out if engine == "verilator" else arguments.out
     folder = os.path.join(out, test.name)
     os.makedirs(folder, exist_ok=True)
     trace = os.path.join(folder, "trace.txt")
-    for stale in (trace, os.path.join(folder, COVERAGE_FILE)):
+    for stale in (trace, os.path.join(folder, "check.log"), os.path.join(folder, COVERAGE_FILE)):
         if os.path.exists(stale):
             os.remove(stale)
     if engine == "verilator":
         if binary is None:
-            return False, "BUILD-ERROR Verilator build failed", 0.0, 0.0
+            return False, "BUILD-ERROR Verilator build failed", 0.0, 0.0, None
         command = verilator_command(test, binary, trace, arguments.coverage)
     else:
         command = simulator_command(test, arguments, folder, trace)
@@ -306,7 +349,8 @@ def run_one(engine, test, arguments, binary=None):
         passed, reason = False, check_reason
     elif not passed and not checked and "BUILD-ERROR" not in reason:
         reason += f"; {check_reason}"
-    return passed, reason, seconds, cpu + check_cpu
+    missed = None if passed else missed_targets(test, folder, status)
+    return passed, reason, seconds, cpu + check_cpu, missed
 
 
 # ----------------------------------------------------------------------------
@@ -369,7 +413,7 @@ def run_jobs(tests, arguments, costs, report):
                                  binaries.get(job.test.build_key))
         except Exception as error:  # a crash of the runner fails the job, never hangs the pool
             result = (None, 0.0) if job.test is None else (False, f"runner error: {error}",
-                                                            0.0, 0.0)
+                                                            0.0, 0.0, None)
         with lock:
             if job.test is None:
                 binaries[job.key] = result[0]
@@ -476,20 +520,23 @@ def main():
             else:
                 print(f"BUILT {job.key} ({cpu:.0f} cpu s)", flush=True)
             return
-        passed, reason, seconds, cpu = result
+        passed, reason, seconds, cpu, missed = result
         spent[job.engine].append((job.name, cpu))
         name = job.test.name
         count = counts[job.engine]
+        measures, listed = known.get(name, (None, ""))
         if passed:
             count["passed"] += 1
             note = " (listed as a known failure, now passes)" if name in known else ""
             print(f"PASS {name} ({tag}{seconds:.0f} s, {cpu:.0f} cpu s){note}", flush=True)
-        elif name in known:
+        elif name in known and missed == measures:
             count["listed"] += 1
-            print(f"KNOWN-FAIL {name}: {reason} ({tag}listed: {known[name]})", flush=True)
+            print(f"KNOWN-FAIL {name}: missed {', '.join(sorted(missed))} ({tag}listed: {listed})",
+                  flush=True)
         else:
             count["failed"] += 1
-            print(f"FAIL {name}: {tag}{reason}", flush=True)
+            note = f" (listed for {', '.join(sorted(measures))} only)" if name in known else ""
+            print(f"FAIL {name}: {tag}{reason}{note}", flush=True)
 
     started = time.monotonic()
     run_jobs(tests, arguments, costs, report)

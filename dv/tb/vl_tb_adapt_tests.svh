@@ -1008,18 +1008,18 @@
   endtask
 
   function void equal_spans(string what, int spans[$]);
+    string name = what == "alignment" ? "alignment_spans" : "capture_spans";
     int shortest = spans.size() > 0 ? spans[0] : 0;
     int longest = shortest;
     foreach (spans[index]) begin
       if (spans[index] < shortest) shortest = spans[index];
       if (spans[index] > longest) longest = spans[index];
     end
-    figure($sformatf("%s_spans", what == "alignment" ? "alignment" : "capture"), $sformatf(
-           "%0d to %0d edges over %0d", shortest, longest, spans.size()));
+    figure(name, $sformatf("%0d to %0d edges over %0d", shortest, longest, spans.size()));
     if (spans.size() == 0) tb_error($sformatf("no %s seen", what));
     else if (longest - shortest > SPAN_SPREAD)
-      tb_error($sformatf("%s lengths from %0d to %0d edges, so not every capture took the same passes",
-                         what, shortest, longest));
+      tb_error($sformatf("target %s missed: %s lengths from %0d to %0d edges, so not every capture took the same passes",
+                         name, what, shortest, longest));
   endfunction
 
   // ==========================================================================
