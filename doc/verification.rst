@@ -424,103 +424,112 @@ replace a test.
 Each test is a method of ``vl_tests`` chosen by ``+TEST=name`` and runs on a
 fixed seed. The tests are listed below.
 
-===============  =========================================================================
-Test             Stimulus and checks
-===============  =========================================================================
-``passthrough``  Two carriers at rms 0.14 with full-scale corner samples and gaps. DPD
-                 bypass on, then off with the identity set, then CFR enabled with no
-                 valid pulse. Every output is checked bit-exactly.
-``regs``         Reset values of every register, coefficient and counter. Byte offsets
-                 in ``paddr[1:0]``, read-only writes, random RW values with strobes,
-                 clamps of ``FRAME_LOG2`` and ``WINDOW``, ``CTRL`` fields, shadow
-                 registers, ``CAP_ADDR``, ``pslverr`` on unmapped addresses, counter
-                 clear, STATUS write-one-to-clear, ``irq``, a refused COMMIT and SWAP
-                 pair, a COMMIT without its strobe, and a STATUS clear that meets an
-                 underflow in the same cycle.
-``underflow``    Random gaps with an exact ``UNDERFLOW`` count, a clear, ``CTRL.ENABLE``
-                 low (invalid slots that are not counted), a 300-slot underflow run,
-                 and STATUS and counter clears that meet an underflow in every cycle.
-``commit``       Two carriers committed with ``COMMIT_PEND`` probed and shadow writes and
-                 ``CMD.COMMIT`` refused while pending. Active registers, weights,
-                 ``CFR_EFF`` and ``STATE`` after the frame start. One carrier retuned,
-                 then every carrier disabled (pass-through checked from ``F + 128``).
-``coef``         Coefficient writes refused to the active bank, with ``ADAPT_EN`` set and
-                 to unmapped entries. ``CMD.SWAP`` refused while the idle bank is not
-                 host-loaded or ``ADAPT_EN`` is set. Three random sets loaded with mixed
-                 strobes, read back and swapped in, then a swap back to the older set.
-``bypass``       A random coefficient set in traffic with gaps, ``DPD_BYPASS`` toggled six
-                 times. Bypassed ranges are checked bit-exactly and latency everywhere.
-``limiter``      Four carriers at rms 0.15 with ``LIMIT`` at 0.3. The magnitude bound is
-                 checked, ``LIM_CLIP`` must stay constant in DPD bypass, and
-                 ``STATUS.LIM_CLIP`` is set.
-``cfr1``         One QPSK carrier at 9.6 Msym/s and rms 0.2, threshold 0.26, frames of
-                 1,024 slots. The output must have fewer samples above the threshold
-                 than the input.
-``cfr8``         Eight carriers, QPSK and 16-QAM at 4.8 and 9.6 Msym/s, rms 0.1,
-                 threshold 0.224, budgets 3% to 8%. Shadow writes are refused while
-                 pending. Fewer samples above the threshold at the output.
-``cluster``      One carrier at rms 0.05 with peak clusters against a threshold of 0.3.
-                 ``UNSERVED1`` must be 3 per burst after the commit (plus at most one
-                 burst that straddles it), ``STATUS.UNSERVED`` set, counter clear.
-``reset_mid``    Reset while a commit is pending, then a read of ``ID`` in the first
-                 cycle after reset and all reset values. Reset with CFR active in the
-                 middle of an APB transfer, then a ``CTRL`` write in the first cycle.
-                 A one-cycle reset in traffic.
-``random_init``  Every flip-flop of ``vl_top`` starts from a random value, then reset,
-                 reset values, pass-through with gaps, a commit and a coefficient set.
-``recommit``     Three carriers at rms 0.16, threshold 0.26, window 4, frames of 2,048
-                 slots. The first commit fills pulse bank 1. The second retunes two
-                 carriers with new classes and budgets and disables the third, so that
-                 CFR runs on bank 0. The third re-enables that carrier and is issued
-                 within 600 slots of the second frame start, while generators may still
-                 hold bank 1. Each commit is checked for its bound, ``COMMIT_DONE``,
-                 ``STATE`` and ``CFR_EFF``, and ``UNSERVED1`` against the peak search.
-``thresh_edge``  Isolated peaks of CORDIC magnitude ``Tc-1``, ``Tc`` and ``Tc+1``, four
-                 of each, then equal magnitudes at distances 1, ``W`` and ``W+1`` and
-                 three at spacing ``W``, at 0.6 of full scale and at ``Tc+1``. Window 1
-                 with a random threshold from 0.27 to 0.32, then window 8 with one from
-                 0.33 to 0.38. Six large peaks follow each group, so that a qualified
-                 head peak leaves one of them unserved. The isolated peaks found are
-                 written as ``C`` records, and ``UNSERVED1`` is checked against the
-                 peak search.
-``cnt_collide``  A run of 1,400 underflow slots with ``UNDERFLOW`` cleared after 700 of
-                 them, so that the clear meets an increment. After the counts settle
-                 the count must be at least one more than the underflow slots after the
-                 clear and at most those from 300 slots before it, with the overflow bit
-                 clear. The model decides the exact count.
-``reset_synth``  Two carriers, frames of 1,024 slots and the fair-share controller at its
-                 reset settings. Reset while ``STATE`` shows the pulse synthesis of a
-                 commit (``SYNTH_BUSY``), the synthesis of a weight update
-                 (``UPDATE_PEND`` and ``SYNTH_BUSY``) and an update waiting for its frame
-                 start (``UPDATE_PEND`` after the synthesis). After each reset, a transfer
-                 in the first cycle, every reset value and ``RESTORE``, then four frames
-                 with CFR enabled at a threshold of 0.09, which must pass through
-                 bit-exactly with both pulse banks invalid. A last commit makes CFR
-                 active again.
-``params``       Run on five builds: ``NUM_CARRIERS`` 1, ``DPD_ORDER`` 3 and 9,
-                 ``DPD_MEMORY`` 1 and 6 (``params_car1``, ``params_ord3``,
-                 ``params_ord9``, ``params_mem1``, ``params_mem6``). ``BUILD``, both
-                 coefficient banks, unmapped carrier and coefficient addresses, one CFR
-                 commit and one random set.
-``soak``         Over 2,000,000 samples of the adaptation stimulus with the plant on the
-                 feedback port and two resets in traffic, each inside an APB transfer
-                 at even odds and followed by a transfer in the first cycle and every
-                 reset value. At the start and after each reset every event below
-                 comes once in random order, then at random, 1,000 to 30,000 slots
-                 apart: gap patterns, gap-free bursts, stalls, peak clusters,
-                 ``CTRL.ENABLE`` low, a bounded DPD bypass, limiter, threshold and
-                 ``CFR_EN`` changes, carrier commits, host coefficient sets (refused
-                 while ``ADAPT_EN`` is set, then at even odds loaded once the engine is
-                 stopped), adaptation started and stopped, a few
-                 frames of the fair-share controller, register and counter reads,
-                 ``UNDERFLOW`` checked and cleared, and ``IRQ_EN`` with the ``irq``
-                 level. Each adaptation start runs gap-free, with only requests that
-                 leave the iteration running, until a trial is judged. The test fails
-                 when ``dac_valid`` stays low longer than the input slots it presents,
-                 ``s_axis_tready`` stays low more than two edges with ``CTRL.ENABLE``
-                 set, ``pready`` takes more than four wait states, a counter falls
-                 without a clear, or the engine, a commit or an update does not finish.
-===============  =========================================================================
+==================  =========================================================================
+Test                Stimulus and checks
+==================  =========================================================================
+``passthrough``     Two carriers at rms 0.14 with full-scale corner samples and gaps. DPD
+                    bypass on, then off with the identity set, then CFR enabled with no
+                    valid pulse. Every output is checked bit-exactly.
+``regs``            Reset values of every register, coefficient and counter. Byte offsets
+                    in ``paddr[1:0]``, read-only writes, random RW values with strobes,
+                    clamps of ``FRAME_LOG2`` and ``WINDOW``, ``CTRL`` fields, shadow
+                    registers, ``CAP_ADDR``, ``pslverr`` on unmapped addresses, counter
+                    clear, STATUS write-one-to-clear, ``irq``, a refused COMMIT and SWAP
+                    pair, a COMMIT without its strobe, and a STATUS clear that meets an
+                    underflow in the same cycle.
+``underflow``       Random gaps with an exact ``UNDERFLOW`` count, a clear, ``CTRL.ENABLE``
+                    low (invalid slots that are not counted), a 300-slot underflow run,
+                    and STATUS and counter clears that meet an underflow in every cycle.
+``commit``          Two carriers committed with ``COMMIT_PEND`` probed and shadow writes and
+                    ``CMD.COMMIT`` refused while pending. Active registers, weights,
+                    ``CFR_EFF`` and ``STATE`` after the frame start. One carrier retuned,
+                    then every carrier disabled (pass-through checked from ``F + 128``).
+``coef``            Coefficient writes refused to the active bank, with ``ADAPT_EN`` set and
+                    to unmapped entries. ``CMD.SWAP`` refused while the idle bank is not
+                    host-loaded or ``ADAPT_EN`` is set. Three random sets loaded with mixed
+                    strobes, read back and swapped in, then a swap back to the older set.
+``bypass``          A random coefficient set in traffic with gaps, ``DPD_BYPASS`` toggled six
+                    times. Bypassed ranges are checked bit-exactly and latency everywhere.
+``act_full_scale``  A constant input of (-32768, -32768), first through the identity set,
+                    then through a host-loaded bank holding only ``a[2][0]`` =
+                    (-32768, -32768), then through one holding only ``a[K][M-1]`` with the
+                    same value. Every basis term from ``b_2`` on saturates to
+                    (-32768, -32768), so both shifted products of the term are 2^21 and the
+                    term is (0, 2^22). The testbench predicts (0, 32767) from sections 6.1
+                    and 6.2 of the interface specification and checks every slot from
+                    ``c + 21`` after each swap. ``act_full_scale_max`` runs it with
+                    ``DPD_ORDER`` 9 and ``DPD_MEMORY`` 6.
+``limiter``         Four carriers at rms 0.15 with ``LIMIT`` at 0.3. The magnitude bound is
+                    checked, ``LIM_CLIP`` must stay constant in DPD bypass, and
+                    ``STATUS.LIM_CLIP`` is set.
+``cfr1``            One QPSK carrier at 9.6 Msym/s and rms 0.2, threshold 0.26, frames of
+                    1,024 slots. The output must have fewer samples above the threshold
+                    than the input.
+``cfr8``            Eight carriers, QPSK and 16-QAM at 4.8 and 9.6 Msym/s, rms 0.1,
+                    threshold 0.224, budgets 3% to 8%. Shadow writes are refused while
+                    pending. Fewer samples above the threshold at the output.
+``cluster``         One carrier at rms 0.05 with peak clusters against a threshold of 0.3.
+                    ``UNSERVED1`` must be 3 per burst after the commit (plus at most one
+                    burst that straddles it), ``STATUS.UNSERVED`` set, counter clear.
+``reset_mid``       Reset while a commit is pending, then a read of ``ID`` in the first
+                    cycle after reset and all reset values. Reset with CFR active in the
+                    middle of an APB transfer, then a ``CTRL`` write in the first cycle.
+                    A one-cycle reset in traffic.
+``random_init``     Every flip-flop of ``vl_top`` starts from a random value, then reset,
+                    reset values, pass-through with gaps, a commit and a coefficient set.
+``recommit``        Three carriers at rms 0.16, threshold 0.26, window 4, frames of 2,048
+                    slots. The first commit fills pulse bank 1. The second retunes two
+                    carriers with new classes and budgets and disables the third, so that
+                    CFR runs on bank 0. The third re-enables that carrier and is issued
+                    within 600 slots of the second frame start, while generators may still
+                    hold bank 1. Each commit is checked for its bound, ``COMMIT_DONE``,
+                    ``STATE`` and ``CFR_EFF``, and ``UNSERVED1`` against the peak search.
+``thresh_edge``     Isolated peaks of CORDIC magnitude ``Tc-1``, ``Tc`` and ``Tc+1``, four
+                    of each, then equal magnitudes at distances 1, ``W`` and ``W+1`` and
+                    three at spacing ``W``, at 0.6 of full scale and at ``Tc+1``. Window 1
+                    with a random threshold from 0.27 to 0.32, then window 8 with one from
+                    0.33 to 0.38. Six large peaks follow each group, so that a qualified
+                    head peak leaves one of them unserved. The isolated peaks found are
+                    written as ``C`` records, and ``UNSERVED1`` is checked against the
+                    peak search.
+``cnt_collide``     A run of 1,400 underflow slots with ``UNDERFLOW`` cleared after 700 of
+                    them, so that the clear meets an increment. After the counts settle
+                    the count must be at least one more than the underflow slots after the
+                    clear and at most those from 300 slots before it, with the overflow bit
+                    clear. The model decides the exact count.
+``reset_synth``     Two carriers, frames of 1,024 slots and the fair-share controller at its
+                    reset settings. Reset while ``STATE`` shows the pulse synthesis of a
+                    commit (``SYNTH_BUSY``), the synthesis of a weight update
+                    (``UPDATE_PEND`` and ``SYNTH_BUSY``) and an update waiting for its frame
+                    start (``UPDATE_PEND`` after the synthesis). After each reset, a transfer
+                    in the first cycle, every reset value and ``RESTORE``, then four frames
+                    with CFR enabled at a threshold of 0.09, which must pass through
+                    bit-exactly with both pulse banks invalid. A last commit makes CFR
+                    active again.
+``params``          Run on five builds: ``NUM_CARRIERS`` 1, ``DPD_ORDER`` 3 and 9,
+                    ``DPD_MEMORY`` 1 and 6 (``params_car1``, ``params_ord3``,
+                    ``params_ord9``, ``params_mem1``, ``params_mem6``). ``BUILD``, both
+                    coefficient banks, unmapped carrier and coefficient addresses, one CFR
+                    commit and one random set.
+``soak``            Over 2,000,000 samples of the adaptation stimulus with the plant on the
+                    feedback port and two resets in traffic, each inside an APB transfer
+                    at even odds and followed by a transfer in the first cycle and every
+                    reset value. At the start and after each reset every event below
+                    comes once in random order, then at random, 1,000 to 30,000 slots
+                    apart: gap patterns, gap-free bursts, stalls, peak clusters,
+                    ``CTRL.ENABLE`` low, a bounded DPD bypass, limiter, threshold and
+                    ``CFR_EN`` changes, carrier commits, host coefficient sets (refused
+                    while ``ADAPT_EN`` is set, then at even odds loaded once the engine is
+                    stopped), adaptation started and stopped, a few
+                    frames of the fair-share controller, register and counter reads,
+                    ``UNDERFLOW`` checked and cleared, and ``IRQ_EN`` with the ``irq``
+                    level. Each adaptation start runs gap-free, with only requests that
+                    leave the iteration running, until a trial is judged. The test fails
+                    when ``dac_valid`` stays low longer than the input slots it presents,
+                    ``s_axis_tready`` stays low more than two edges with ``CTRL.ENABLE``
+                    set, ``pready`` takes more than four wait states, a counter falls
+                    without a clear, or the engine, a commit or an update does not finish.
+==================  =========================================================================
 
 The model check verifies every DAC sample, every read value and every
 ``pslverr`` of every test bit-exactly against the interface specification.

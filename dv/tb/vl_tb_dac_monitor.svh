@@ -23,6 +23,12 @@ class vl_dac_monitor;
   int      bound_to = OPEN_END;
   real     bound_level;
 
+  // slot intervals [from, to) whose output must equal one given value
+  int      value_from[$];
+  int      value_to[$];
+  shortint value_i[$];
+  shortint value_q[$];
+
   // samples above stat_level at the input and at the output, from stat_from
   int      stat_from = OPEN_END;
   real     stat_level;
@@ -32,6 +38,7 @@ class vl_dac_monitor;
   int      valid_outputs;
   int      exact_outputs;
   int      bounded_outputs;
+  int      valued_outputs;
   real     peak_input;
   real     peak_output;
 
@@ -51,6 +58,10 @@ class vl_dac_monitor;
     exact_to.push_back(OPEN_END);
     bound_from = OPEN_END;
     bound_to = OPEN_END;
+    value_from.delete();
+    value_to.delete();
+    value_i.delete();
+    value_q.delete();
   endfunction
 
   function void exact_open(int slot);
@@ -79,6 +90,20 @@ class vl_dac_monitor;
 
   function void bound_close(int slot);
     if (bound_to > slot) bound_to = slot;
+  endfunction
+
+  function void value_open(int slot, shortint i, shortint q);
+    value_from.push_back(slot);
+    value_to.push_back(OPEN_END);
+    value_i.push_back(i);
+    value_q.push_back(q);
+  endfunction
+
+  function void value_close(int slot);
+    foreach (value_to[index]) begin
+      if (value_to[index] > slot) value_to[index] = slot;
+      if (value_from[index] > slot) value_from[index] = slot;
+    end
   endfunction
 
   function void count_above(int from, real level);
@@ -137,6 +162,13 @@ class vl_dac_monitor;
       if (i != slot_i[slot] || q != slot_q[slot])
         return $sformatf("edge %0d: slot %0d leaves as (%0d, %0d), expected (%0d, %0d) unchanged",
                          edge_num, slot, i, q, slot_i[slot], slot_q[slot]);
+    end
+    foreach (value_from[index]) begin
+      if (slot < value_from[index] || slot >= value_to[index]) continue;
+      valued_outputs++;
+      if (i != value_i[index] || q != value_q[index])
+        return $sformatf("edge %0d: slot %0d leaves as (%0d, %0d), expected (%0d, %0d)",
+                         edge_num, slot, i, q, value_i[index], value_q[index]);
     end
     if (slot >= bound_from && slot < bound_to) begin
       bounded_outputs++;

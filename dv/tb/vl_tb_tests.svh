@@ -59,6 +59,15 @@ localparam int  POWER_STEP_LEAD    = 64;      // slots from the trial swap to th
 localparam int  HALVE_ROUNDS       = 10;
 localparam int  HALVINGS_MAX       = 8;
 
+// ----------------------------------------------------------------------------
+// Full-scale actuator terms
+// ----------------------------------------------------------------------------
+localparam bit [31:0] FULL_SCALE_WORD  = 32'h8000_8000;  // I = Q = -32768
+localparam int        FULL_SCALE_SLOTS = 4500;
+localparam int        FULL_SCALE_HOLD  = 1200;           // slots a set stays in force
+localparam int        ACT_INVG         = 39797;
+localparam int        ACT_Q15_MAX      = 65535;
+
 class vl_tests extends vl_env;
 
   function new(virtual vl_sys_if sys, virtual vl_axis_if axis, virtual vl_apb_if apb,
@@ -884,6 +893,79 @@ class vl_tests extends vl_env;
   endtask
 
   // --------------------------------------------------------------------------
+  // act_full_scale: one term of full-scale products, a[2][0] then a[K][M-1]
+  // --------------------------------------------------------------------------
+  // Output of a constant input through the single coefficient a[order][*],
+  // by the basis, product and sum rules of the interface specification,
+  // sections 6.1 and 6.2
+  function void single_term_output(shortint in_i, shortint in_q, int order, bit [31:0] coef,
+                                   output shortint out_i, output shortint out_q);
+    longint magnitude = ((longint'(cordic_magnitude(in_i, in_q)) >> 3) * ACT_INVG + 16384) >> 15;
+    longint power;
+    longint b_i = in_i;
+    longint b_q = in_q;
+    longint a_i = longint'(shortint'(coef[15:0]));
+    longint a_q = longint'(shortint'(coef[31:16]));
+    int     shift = (order == 1) ? 11 : 9;
+    longint sum_i;
+    longint sum_q;
+    if (magnitude > ACT_Q15_MAX) magnitude = ACT_Q15_MAX;
+    power = magnitude;
+    for (int k = 2; k <= order; k++) begin
+      b_i = saturate16((power * in_i + 16384) >>> 15);
+      b_q = saturate16((power * in_q + 16384) >>> 15);
+      power = (power * magnitude + 16384) >> 15;
+      if (power > ACT_Q15_MAX) power = ACT_Q15_MAX;
+    end
+    sum_i = ((a_i * b_i) >>> shift) - ((a_q * b_q) >>> shift);
+    sum_q = ((a_i * b_q) >>> shift) + ((a_q * b_i) >>> shift);
+    out_i = saturate16((sum_i + 4) >>> 3);
+    out_q = saturate16((sum_q + 4) >>> 3);
+  endfunction
+
+  // Loads the idle bank with FULL_SCALE_WORD at a[order][tap] and zeros
+  // elsewhere, swaps it in and expects the predicted value from slot c + 21
+  task full_scale_term(int order, int tap);
+    bit [31:0] values[];
+    int        idle = 1 - coef_active;
+    int        swap_edge;
+    shortint   in_i = shortint'(FULL_SCALE_WORD[15:0]);
+    shortint   in_q = shortint'(FULL_SCALE_WORD[31:16]);
+    shortint   out_i;
+    shortint   out_q;
+    values = new[COEF_ROWS * COEF_STRIDE];
+    foreach (values[index]) values[index] = '0;
+    values[COEF_STRIDE*(order-1)+tap] = FULL_SCALE_WORD;
+    load_bank(idle, values);
+    check_bank(idle);
+    single_term_output(in_i, in_q, order, FULL_SCALE_WORD, out_i, out_q);
+    tb_note($sformatf("a[%0d][%0d] = %08x alone: expected output (%0d, %0d)", order, tap,
+                      FULL_SCALE_WORD, out_i, out_q));
+    host_swap(swap_edge);
+    monitor.value_close(swap_edge - SWITCH_BEFORE);
+    monitor.value_open(swap_edge + SWITCH_AFTER + 1, out_i, out_q);
+    run_slots(FULL_SCALE_HOLD);
+    reg_check(REG_STATUS, 32'h1 << ST_SWAP_DONE, 32'h1 << ST_SWAP_DONE, "SWAP_DONE");
+    reg_write(REG_STATUS, 32'h1 << ST_SWAP_DONE);
+    cover_hit("full-scale products in one term");
+  endtask
+
+  task test_act_full_scale();
+    shortint full_i[] = '{shortint'(FULL_SCALE_WORD[15:0])};
+    shortint full_q[] = '{shortint'(FULL_SCALE_WORD[31:16])};
+    source.load(full_i, full_q);
+    start_test(FULL_SCALE_SLOTS);
+
+    reg_write(REG_CTRL, 32'h1);
+    full_scale_term(2, 0);
+    full_scale_term(dpd_order, dpd_memory - 1);
+    run_until(FULL_SCALE_SLOTS);
+    if (monitor.valued_outputs < 2 * (FULL_SCALE_HOLD - DAC_OFFSET - SWITCH_AFTER))
+      tb_error($sformatf("only %0d outputs checked against the predicted value",
+                         monitor.valued_outputs));
+  endtask
+
+  // --------------------------------------------------------------------------
   // underflow: gaps, UNDERFLOW count, disabled input, collisions
   // --------------------------------------------------------------------------
   task test_underflow();
@@ -1495,6 +1577,7 @@ class vl_tests extends vl_env;
       "coef":        test_coef();
       "limiter":     test_limiter();
       "bypass":      test_bypass();
+      "act_full_scale": test_act_full_scale();
       "underflow":   test_underflow();
       "regs":        test_regs();
       "commit":      test_commit();
