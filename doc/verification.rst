@@ -910,89 +910,97 @@ Figure                 Unit    Definition
 
 The tests are listed below.
 
-===================  ============================================================================
-Test                 Stimulus and checks
-===================  ============================================================================
-``fsc_share``        Four carriers of classes 1 and 2, QPSK and 16-QAM, budgets 3 % to 8 %,
-                     frames of 4,096 slots. At least 18 updates. Over the last six used frames
-                     every estimate is within its budget, each carrier's mean distance from its
-                     share is within 1 dB and the measured shares add up to one. The check
-                     holds ``cfr_evm_c`` to the budget and ``cfr_share_c`` to 1 dB over those
-                     frames, and ``share_track_c`` to 0.5 dB over the last twelve.
-``fsc_enable``       Carriers enabled one commit at a time from reset, then all disabled (pulse
-                     bank invalid, CFR inactive, output checked bit-exactly from 128 slots after
-                     the frame start), then two enabled again. Seeded and kept weights are
-                     checked at every commit. ``fsc_enable_car1`` runs it with one carrier,
-                     whose weight must stay 16384 through the updates.
-``fsc_retune``       Four carriers, frames of 8,192. Adaptation is started so that a Gram
-                     capture begins at the frame start of a decision. 2,200 slots in, with the
-                     capture running and an update pending, carrier 1 moves from -12 to 33 MHz.
-                     The commit must apply at the next frame start, where the stream moves the
-                     carrier, and the pending update is discarded. The committed coefficients
-                     and bank are unchanged. The check measures ``cfr_oob`` on 16,384 slots
-                     each side, leaving out the 128 slots where old and new pulses overlap, and
-                     holds ``cfr_evm_shift_c`` of the other carriers to 1 dB.
-``fsc_silent``       Three carriers, one enabled with no signal. ``SILENT`` is set, its
-                     ``SHARE`` reads zero, the threshold stays at ``THRESH``, CFR stays active
-                     and the other two are steered. The signal then arrives at a frame start,
-                     after which ``SILENT`` is no longer set and the carrier has an estimate.
-``fsc_cluster``      Bursts of nine peaks against six generators on two weak carriers with small
-                     budgets. ``UNSERVED1`` counts three per burst, ``THR_RAISED`` and
-                     ``UNSERVED`` are set, and the threshold rises by ``THR_STEP`` until one more
-                     step would pass ``THR_MAX``.
-``fsc_update_once``  Four carriers, frames of 8,192 and ``WEIGHT_STEP`` 16. At least four
-                     updates, each judged by a frame measured entirely under the one before.
-                     The update period is not assumed, only its bounds.
-``fsc_sample_edge``  Three carriers with budgets at full scale, frames of 2,048, 47 frames in
-                     all. Each step writes a fair-share setting at a chosen edge around the
-                     frame start ``F'`` that ends a used frame ``F``, with a value that
-                     changes the decision on ``F`` if it is taken: a ``SIGNAL_FLOOR`` of
-                     0xFFFF, which silences every carrier, a ``RAISE`` of zero, which raises
-                     the threshold, ``FSC_EN`` clear, which leaves the frame unused,
-                     ``WEIGHT_STEP`` 64 instead of 8, or, with a ``RAISE`` of zero written
-                     eight edges before ``F'``, a ``THR_MAX`` equal to ``THRESH`` or a
-                     ``THR_STEP`` of 0x2000, either of which stops the raise. Every setting
-                     is written at ``F'-1`` and must change the decision, and at ``F'``,
-                     where it must not. ``SIGNAL_FLOOR`` and ``FSC_GUARD`` are also
-                     written at ``F'+1``, ``FSC_EN`` and ``WEIGHT_STEP`` at ``F'+1`` and
-                     ``THR_STEP`` doubled at ``F'+2``, each of which must leave the
-                     decision unchanged. A setting written at ``F'`` or later is kept until
-                     after the decision. One written at ``F'-1`` is restored two or five
-                     edges after ``F'``, except ``FSC_EN``, which stays clear past the
-                     next frame start so that the next frame is unused too. Every write
-                     must complete at its edge. Each step checks ``UPDATE_PEND``,
-                     ``SILENT``, ``THR_RAISED`` and, for silent carriers, a zero
-                     ``SHARE``, and the polls check the size of each raise and the
-                     weight step of each update. Exactly two raises are expected. The
-                     check judges every ``SHARE``, weight and threshold in force.
-``fsc_commit_edge``  Three carriers with budgets at full scale and a ``RAISE`` of zero, so
-                     every used frame raises, frames of 4,096. Carrier commits complete one
-                     edge before and at the edge that would apply a raising update, and one
-                     to four edges after its decision. Every update is discarded, one edge
-                     after the decision the frame is unused, two and three edges after it
-                     ``THR_RAISED`` stays clear and four edges after it ``THR_RAISED`` is
-                     set. The testbench checks ``THR_RAISED``, ``UPDATE_PEND``, the bank and
-                     the threshold in force after each command, and the check judges every
-                     read against the model.
-``fsc_discarded``    Three carriers at a budget of 5.25 %, frames of 4,096. Three quiet frames
-                     at a threshold of 0xFFFF fill the window history with signal alone, then
-                     a loud frame at 8,000 decides a raise that a commit discards 100 edges
-                     after the decision. The first frame under the commit is about twice its
-                     raise level, and its window is over the level only with the discarded
-                     frame in the history, so ``THR_RAISED`` must be set and the threshold in
-                     force must rise by one step, which the testbench and the check both judge.
-``fsc_build``        Short run with as many carriers as the build has, on a build of every
-                     count from 1 to 8 carriers (``fsc_car1`` to ``fsc_car8``).
-``fsc_papr``         The CFR targets on the standard layout: eight carriers of classes 1 and 2,
-                     QPSK and 16-QAM in turn, at rms 0.15, budgets 3 % to 8 %. The controller
-                     runs for 200,000 slots, then 196,608 slots are measured: ``ccdf7_z`` at
-                     most 2, ``cfr_oob`` at most -60 dBc, and for every carrier ``cfr_evm_c``
-                     within the budget and ``cfr_share_c`` within 1 dB.
-``fsc_papr_mix``     ``fsc_papr`` on the mixed layout (``+MIXED``): the same frequencies with
-                     classes 0, 1 and 2, one carrier of class 0 on the 3 % budget, QPSK and
-                     16-QAM, budgets 3 % to 8 %. Same checks, of which ``cfr_oob`` fails
-                     (section 4.7).
-===================  ============================================================================
+====================  ============================================================================
+Test                  Stimulus and checks
+====================  ============================================================================
+``fsc_share``         Four carriers of classes 1 and 2, QPSK and 16-QAM, budgets 3 % to 8 %,
+                      frames of 4,096 slots. At least 18 updates. Over the last six used frames
+                      every estimate is within its budget, each carrier's mean distance from its
+                      share is within 1 dB and the measured shares add up to one. The check
+                      holds ``cfr_evm_c`` to the budget and ``cfr_share_c`` to 1 dB over those
+                      frames, and ``share_track_c`` to 0.5 dB over the last twelve.
+``fsc_enable``        Carriers enabled one commit at a time from reset, then all disabled (pulse
+                      bank invalid, CFR inactive, output checked bit-exactly from 128 slots after
+                      the frame start), then two enabled again. Seeded and kept weights are
+                      checked at every commit. ``fsc_enable_car1`` runs it with one carrier,
+                      whose weight must stay 16384 through the updates.
+``fsc_retune``        Four carriers, frames of 8,192. Adaptation is started so that a Gram
+                      capture begins at the frame start of a decision. 2,200 slots in, with the
+                      capture running and an update pending, carrier 1 moves from -12 to 33 MHz.
+                      The commit must apply at the next frame start, where the stream moves the
+                      carrier, and the pending update is discarded. The committed coefficients
+                      and bank are unchanged. The check measures ``cfr_oob`` on 16,384 slots
+                      each side, leaving out the 128 slots where old and new pulses overlap, and
+                      holds ``cfr_evm_shift_c`` of the other carriers to 1 dB.
+``fsc_silent``        Three carriers, one enabled with no signal. ``SILENT`` is set, its
+                      ``SHARE`` reads zero, the threshold stays at ``THRESH``, CFR stays active
+                      and the other two are steered. The signal then arrives at a frame start,
+                      after which ``SILENT`` is no longer set and the carrier has an estimate.
+``fsc_cluster``       Bursts of nine peaks against six generators on two weak carriers with small
+                      budgets. ``UNSERVED1`` counts three per burst, ``THR_RAISED`` and
+                      ``UNSERVED`` are set, and the threshold rises by ``THR_STEP`` until one more
+                      step would pass ``THR_MAX``.
+``fsc_update_once``   Four carriers, frames of 8,192 and ``WEIGHT_STEP`` 16. At least four
+                      updates, each judged by a frame measured entirely under the one before.
+                      The update period is not assumed, only its bounds.
+``fsc_sample_edge``   Three carriers with budgets at full scale, frames of 2,048, 47 frames in
+                      all. Each step writes a fair-share setting at a chosen edge around the
+                      frame start ``F'`` that ends a used frame ``F``, with a value that
+                      changes the decision on ``F`` if it is taken: a ``SIGNAL_FLOOR`` of
+                      0xFFFF, which silences every carrier, a ``RAISE`` of zero, which raises
+                      the threshold, ``FSC_EN`` clear, which leaves the frame unused,
+                      ``WEIGHT_STEP`` 64 instead of 8, or, with a ``RAISE`` of zero written
+                      eight edges before ``F'``, a ``THR_MAX`` equal to ``THRESH`` or a
+                      ``THR_STEP`` of 0x2000, either of which stops the raise. Every setting
+                      is written at ``F'-1`` and must change the decision, and at ``F'``,
+                      where it must not. ``SIGNAL_FLOOR`` and ``FSC_GUARD`` are also
+                      written at ``F'+1``, ``FSC_EN`` and ``WEIGHT_STEP`` at ``F'+1`` and
+                      ``THR_STEP`` doubled at ``F'+2``, each of which must leave the
+                      decision unchanged. A setting written at ``F'`` or later is kept until
+                      after the decision. One written at ``F'-1`` is restored two or five
+                      edges after ``F'``, except ``FSC_EN``, which stays clear past the
+                      next frame start so that the next frame is unused too. Every write
+                      must complete at its edge. Each step checks ``UPDATE_PEND``,
+                      ``SILENT``, ``THR_RAISED`` and, for silent carriers, a zero
+                      ``SHARE``, and the polls check the size of each raise and the
+                      weight step of each update. Exactly two raises are expected. The
+                      check judges every ``SHARE``, weight and threshold in force.
+``fsc_commit_edge``   Three carriers with budgets at full scale and a ``RAISE`` of zero, so
+                      every used frame raises, frames of 4,096. Carrier commits complete one
+                      edge before and at the edge that would apply a raising update, and one
+                      to four edges after its decision. Every update is discarded, one edge
+                      after the decision the frame is unused, two and three edges after it
+                      ``THR_RAISED`` stays clear and four edges after it ``THR_RAISED`` is
+                      set. The testbench checks ``THR_RAISED``, ``UPDATE_PEND``, the bank and
+                      the threshold in force after each command, and the check judges every
+                      read against the model.
+``fsc_discarded``     Three carriers at a budget of 5.25 %, frames of 4,096. Three quiet frames
+                      at a threshold of 0xFFFF fill the window history with signal alone, then
+                      a loud frame at 8,000 decides a raise that a commit discards 100 edges
+                      after the decision. The first frame under the commit is about twice its
+                      raise level, and its window is over the level only with the discarded
+                      frame in the history, so ``THR_RAISED`` must be set and the threshold in
+                      force must rise by one step, which the testbench and the check both judge.
+``fsc_zero_weight``   White Gaussian input at 5,000 LSB rms, frames of 1,024, a threshold of
+                      0x2800 and ``FSC_EN`` clear. Carrier 0 is committed enabled with a budget
+                      of zero, so ``SB`` is zero and its weight reads 0. 2,000 cycles later it
+                      is given a budget of 0x1000 and committed again while it stays enabled.
+                      The kept weights then sum to zero, so the carrier is seeded from its
+                      budget and ``WEIGHT`` must read 16384. The check judges every ``WEIGHT``
+                      read and every output, including the cancellation by the bare impulse
+                      of the first bank.
+``fsc_build``         Short run with as many carriers as the build has, on a build of every
+                      count from 1 to 8 carriers (``fsc_car1`` to ``fsc_car8``).
+``fsc_papr``          The CFR targets on the standard layout: eight carriers of classes 1 and 2,
+                      QPSK and 16-QAM in turn, at rms 0.15, budgets 3 % to 8 %. The controller
+                      runs for 200,000 slots, then 196,608 slots are measured: ``ccdf7_z`` at
+                      most 2, ``cfr_oob`` at most -60 dBc, and for every carrier ``cfr_evm_c``
+                      within the budget and ``cfr_share_c`` within 1 dB.
+``fsc_papr_mix``      ``fsc_papr`` on the mixed layout (``+MIXED``): the same frequencies with
+                      classes 0, 1 and 2, one carrier of class 0 on the 3 % budget, QPSK and
+                      16-QAM, budgets 3 % to 8 %. Same checks, of which ``cfr_oob`` fails
+                      (section 4.7).
+====================  ============================================================================
 
 The target runs ``fsc_papr_long`` to ``fsc_papr_long3`` of
 ``dv/cases/targets.txt`` take the mixed layout on three seeds, measure

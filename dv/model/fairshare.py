@@ -139,13 +139,21 @@ def normalize(values):
 
 
 def commit_weights(shadow, enabled_in_force, weights_in_force):
-    """shadow: (enabled, frequency, class, budget) per carrier from the shadow registers."""
+    """shadow: (enabled, frequency, class, budget) per carrier from the shadow registers.
+
+    Kept carriers whose weights sum to zero are seeded from their budgets like
+    newly enabled ones, so that a commit never leaves every weight zero while
+    an enabled carrier has a budget.
+    """
     budget_sum = sum(budget for enabled, _, _, budget in shadow if enabled)
+    kept = [bool(entry[0]) and bool(enabled_in_force[carrier])
+            for carrier, entry in enumerate(shadow)]
+    kept_sum = sum(weights_in_force[carrier] for carrier, keep in enumerate(kept) if keep)
     values = []
     for carrier, (enabled, _, _, budget) in enumerate(shadow):
         if not enabled:
             values.append(0)
-        elif enabled_in_force[carrier]:
+        elif kept[carrier] and kept_sum:
             values.append(weights_in_force[carrier])
         elif budget_sum:
             values.append(budget * ONE // budget_sum)

@@ -1556,6 +1556,17 @@ def test_carriers_enabled_one_by_one_keep_their_weights():
         assert 16384 - count < sum(expected) <= 16384
 
 
+def test_kept_weights_summing_to_zero_are_seeded_from_budgets():
+    weights, valid = commit_sequence(Params(), [(0, True, 0), (0, True, 0x1000)])
+    assert weights == [[0] * 8, [16384] + [0] * 7]
+    assert valid == [True, True]
+    shadow = [(True, 0, 1, 0x1000), (True, 0, 1, 0x3000), (False, 0, 1, 0x2000)]
+    assert fairshare.commit_weights(shadow, [True, True, False], [0, 0, 0]) == [4096, 12288, 0]
+    assert fairshare.commit_weights(shadow, [True, False, False], [0, 0, 0]) == [4096, 12288, 0]
+    assert fairshare.commit_weights(shadow, [True, True, False], [0, 16384, 0]) == [0, 16384, 0]
+    assert fairshare.commit_weights([(True, 0, 1, 0)], [True], [0]) == [0]
+
+
 def test_single_carrier_build_disabled_and_enabled_again():
     weights, valid = commit_sequence(Params(carriers=1), [(0, True, 2000), (0, False, 2000),
                                                          (0, True, 900)])

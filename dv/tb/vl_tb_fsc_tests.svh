@@ -155,11 +155,16 @@
   function void fsc_commit_weights(output int weight[MAX_CARRIERS]);
     longint value[MAX_CARRIERS];
     longint budget_sum = 0;
-    for (int c = 0; c < num_carriers; c++) if (sh_cfg[c][0]) budget_sum += sh_budget[c][15:0];
+    longint kept_sum = 0;
+    for (int c = 0; c < num_carriers; c++) begin
+      if (!sh_cfg[c][0]) continue;
+      budget_sum += sh_budget[c][15:0];
+      if (fsc_in_force[c]) kept_sum += fsc_weight[c];
+    end
     for (int c = 0; c < MAX_CARRIERS; c++) begin
       value[c] = 0;
       if (c >= num_carriers || !sh_cfg[c][0]) continue;
-      if (fsc_in_force[c]) value[c] = fsc_weight[c];
+      if (fsc_in_force[c] && kept_sum != 0) value[c] = fsc_weight[c];
       else if (budget_sum != 0) value[c] = (longint'(sh_budget[c][15:0]) * FSC_WEIGHT_ONE) / budget_sum;
     end
     fsc_normalize(value, weight);
@@ -1474,6 +1479,62 @@
       if (c != RETUNE_CARRIER)
         trace_record($sformatf("T after cfr_evm_shift_%0d <= %0.1f", c, FSC_SHIFT_DB));
     run_until(RETUNE_SLOTS);
+  endtask
+
+  // ==========================================================================
+  // fsc_zero_weight: a kept carrier of weight zero given a budget
+  // ==========================================================================
+  // The first commit enables carrier 0 with no budget, so its weight is
+  // zero. The second gives it a budget while it stays enabled, and the kept
+  // weights then sum to zero, so the carrier is seeded from its budget.
+  localparam int        ZERO_WEIGHT_SLOTS  = 14000;
+  localparam int        ZERO_WEIGHT_GAP    = 2000;      // cycles between the commits
+  localparam real       ZERO_WEIGHT_RMS    = 5000.0;    // LSB, white Gaussian
+  localparam int        ZERO_WEIGHT_LENGTH = 16384;     // samples, looped
+  localparam bit [31:0] ZERO_WEIGHT_FREQ   = 32'h0100_0000;
+  localparam int        ZERO_WEIGHT_THRESH = 32'h2800;    // about twice the rms
+  localparam int        ZERO_WEIGHT_BUDGET = 32'h1000;
+
+  function void load_gaussian(int length, real rms);
+    shortint noise_i[];
+    shortint noise_q[];
+    real     sigma = rms / $sqrt(2.0);
+    real     u1;
+    real     u2;
+    noise_i = new[length];
+    noise_q = new[length];
+    foreach (noise_i[n]) begin
+      u1 = stimulus_rng.uniform();
+      u2 = stimulus_rng.uniform();
+      if (u1 < 1.0e-300) u1 = 1.0e-300;
+      noise_i[n] = saturate16(round_real(sigma * $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2)));
+      noise_q[n] = saturate16(round_real(sigma * $sqrt(-2.0 * $ln(u1)) * $sin(2.0 * PI * u2)));
+    end
+    source.load(noise_i, noise_q);
+  endfunction
+
+  task test_fsc_zero_weight();
+    int frame_start;
+    load_gaussian(ZERO_WEIGHT_LENGTH, ZERO_WEIGHT_RMS);
+    start_test(ZERO_WEIGHT_SLOTS);
+
+    configure_cfr(FRAME_LOG2_MIN, ZERO_WEIGHT_THRESH, 4, 1'b1);
+    reg_write(carrier_addr(0, CAR_SH_FREQ), ZERO_WEIGHT_FREQ);
+    reg_write(carrier_addr(0, CAR_SH_CFG), sh_cfg_value(1'b1, 1));
+    reg_write(carrier_addr(0, CAR_SH_BUDGET), 32'h0);
+    commit(frame_start);
+    if (weight_in_force[0] != 0)
+      tb_error($sformatf("carrier 0 weight %0d predicted with no budget, expected 0",
+                         weight_in_force[0]));
+
+    run_slots(ZERO_WEIGHT_GAP);
+    reg_write(carrier_addr(0, CAR_SH_BUDGET), 32'(ZERO_WEIGHT_BUDGET));
+    commit(frame_start);
+    if (weight_in_force[0] != FSC_WEIGHT_ONE)
+      tb_error($sformatf("carrier 0 weight %0d predicted after its budget was set, expected %0d",
+                         weight_in_force[0], FSC_WEIGHT_ONE));
+    else cover_hit("kept weights of zero seeded from the budgets");
+    run_until(ZERO_WEIGHT_SLOTS);
   endtask
 
   // ==========================================================================

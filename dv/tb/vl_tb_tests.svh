@@ -132,16 +132,21 @@ class vl_tests extends vl_env;
   endfunction
 
   // Weights of a commit: kept while enabled, seeded from the shadow budgets
-  // when newly enabled, then normalized
+  // when newly enabled or when the kept weights sum to zero, then normalized
   function void commit_weights(output int weight[MAX_CARRIERS]);
     longint value[MAX_CARRIERS];
     longint budget_sum = 0;
+    longint kept_sum = 0;
     longint total = 0;
-    for (int c = 0; c < num_carriers; c++) if (sh_cfg[c][0]) budget_sum += longint'(sh_budget[c]);
+    for (int c = 0; c < num_carriers; c++) begin
+      if (!sh_cfg[c][0]) continue;
+      budget_sum += longint'(sh_budget[c]);
+      if (enabled_in_force[c]) kept_sum += weight_in_force[c];
+    end
     for (int c = 0; c < MAX_CARRIERS; c++) begin
       value[c] = 0;
       if (c >= num_carriers || !sh_cfg[c][0]) continue;
-      if (enabled_in_force[c]) value[c] = weight_in_force[c];
+      if (enabled_in_force[c] && kept_sum != 0) value[c] = weight_in_force[c];
       else if (budget_sum != 0) value[c] = (longint'(sh_budget[c]) * 16384) / budget_sum;
       total += value[c];
     end
@@ -1613,6 +1618,7 @@ class vl_tests extends vl_env;
       "fsc_sample_edge": test_fsc_sample_edge();
       "fsc_commit_edge": test_fsc_commit_edge();
       "fsc_discarded": test_fsc_discarded();
+      "fsc_zero_weight": test_fsc_zero_weight();
       "fsc_retune":  test_fsc_retune();
       "fsc_build":   test_fsc_build();
       "fsc_papr":    test_fsc_papr();
