@@ -989,6 +989,18 @@ Test                  Stimulus and checks
                       budget and ``WEIGHT`` must read 16384. The check judges every ``WEIGHT``
                       read and every output, including the cancellation by the bare impulse
                       of the first bank.
+``fsc_offset_write``  Three carriers at rms 0.3 with budgets of 0x0040, so that every used
+                      frame raises the threshold, frames of 1,024, ``THRESH`` 0x3000,
+                      ``THR_STEP`` 0x1000 and ``THR_MAX`` 0x7FFF. Early in the frame where a
+                      raise applies an offset ``O`` of 0x1000 or more, ``THRESH`` is written
+                      as 0x8000 - O/2, so that ``THRESH + O`` lies between ``THR_MAX`` and
+                      0xFFFF, and ``CFR_EFF`` must read ``THRESH + O`` from the next frame
+                      start. ``THRESH`` is then restored, and after the next raise ``THR_MAX``
+                      is written 0x800 below ``THRESH + O``, after which ``CFR_EFF`` must still
+                      read ``THRESH + O``. The testbench takes ``O`` from ``CFR_EFF`` and the
+                      rule ``T = min(0xFFFF, THRESH + O)`` from section 5.5 of the interface
+                      specification, and the check judges every read and the decisions under
+                      the lowered ``THR_MAX``.
 ``fsc_build``         Short run with as many carriers as the build has, on a build of every
                       count from 1 to 8 carriers (``fsc_car1`` to ``fsc_car8``).
 ``fsc_papr``          The CFR targets on the standard layout: eight carriers of classes 1 and 2,

@@ -1538,6 +1538,108 @@
   endtask
 
   // ==========================================================================
+  // fsc_offset_write: THRESH and THR_MAX written under a raised threshold
+  // ==========================================================================
+  // Budgets of 0.1 % put every carrier far over its raise level, so each
+  // used frame raises the threshold by THR_STEP. Right after an update has
+  // applied an offset O, THRESH is written as 0x8000 - O/2, so that
+  // THRESH + O lies above THR_MAX and below 0xFFFF. The frame of the write is
+  // not used, because the next one has another threshold in force, so O
+  // stays until the next frame start at least. After THRESH is restored and
+  // the threshold has risen again, THR_MAX is written below THRESH + O.
+  localparam int  OFFSET_SLOTS    = 21000;
+  localparam real OFFSET_RMS      = 0.3;
+  localparam int  OFFSET_BUDGET   = 32'h0040;
+  localparam int  OFFSET_THRESH   = 32'h3000;
+  localparam int  OFFSET_WINDOW   = 4;
+  localparam int  OFFSET_STEP     = 32'h1000;
+  localparam int  OFFSET_MAX      = 32'h7FFF;
+  localparam int  OFFSET_MIN      = 32'h1000;   // least offset O of a case
+  localparam int  OFFSET_LATEST   = 400;        // slots into the frame of the write
+  localparam int  OFFSET_LOWERED  = 32'h0800;   // THR_MAX below THRESH + O by this
+
+  // Polls CFR_EFF until an update swaps the pulse bank with an offset of at
+  // least OFFSET_MIN in force, and returns in the frame it applied in
+  task offset_wait_raised(int limit, string what, output int offset);
+    bit [31:0] last;
+    bit [31:0] eff;
+    offset = -1;
+    reg_read(REG_CFR_EFF, last);
+    while (edge_now() < limit && !finished) begin
+      run_slots(FSC_POLL);
+      reg_read(REG_CFR_EFF, eff);
+      if (eff[EFF_BANK] != last[EFF_BANK] && edge_now() % fsc_frame_length < OFFSET_LATEST &&
+          int'(eff[15:0]) - int'(cfr_cfg[15:0]) >= OFFSET_MIN) begin
+        offset = int'(eff[15:0]) - int'(cfr_cfg[15:0]);
+        tb_note($sformatf("%s: offset %0d in force from frame start %0d", what, offset,
+                          (edge_now() / fsc_frame_length) * fsc_frame_length));
+        return;
+      end
+      last = eff;
+    end
+    tb_error($sformatf("%s: no raise to an offset of %0d or more by edge %0d", what, OFFSET_MIN,
+                       edge_now()));
+  endtask
+
+  // CFR_EFF from the frame start that first samples a write completed at
+  // edge done, with THRESH and O as the threshold rule gives them
+  task offset_check_in_force(int done, int thresh, int offset, string what);
+    int        apply_frame = fsc_next_frame(done + 1);
+    int        expected = thresh + offset;
+    bit [31:0] eff;
+    if (expected > 32'hFFFF) expected = 32'hFFFF;
+    run_until(apply_frame + 16);
+    reg_read(REG_CFR_EFF, eff);
+    tb_note($sformatf("%s: CFR_EFF %08x from frame start %0d, THRESH %0d, offset %0d", what, eff,
+                      apply_frame, thresh, offset));
+    if (int'(eff[15:0]) != expected || eff[19:16] != 4'(OFFSET_WINDOW) || !eff[EFF_ACTIVE])
+      tb_error($sformatf("%s: CFR_EFF %08x from frame start %0d, expected threshold %0d window %0d",
+                         what, eff, apply_frame, expected, OFFSET_WINDOW));
+  endtask
+
+  task test_fsc_offset_write();
+    int frame_start;
+    int offset;
+    int thresh;
+    int thr_max;
+    fsc_stream = new(stimulus_rng, OFFSET_RMS);
+    fsc_add(-30.0, 1, 1'b0, OFFSET_BUDGET);
+    fsc_add(0.0, 1, 1'b1, OFFSET_BUDGET);
+    fsc_add(30.0, 1, 1'b0, OFFSET_BUDGET);
+    fsc_start(OFFSET_SLOTS);
+    if (fsc_carriers() < 3) begin
+      end_test("fsc_offset_write needs three carriers");
+      return;
+    end
+
+    fsc_configure(FRAME_LOG2_MIN, OFFSET_THRESH, OFFSET_WINDOW, FSC_STEP, OFFSET_STEP,
+                  OFFSET_MAX);
+    for (int c = 0; c < 3; c++) fsc_write_carrier(c, 1'b1);
+    commit(frame_start);
+
+    // THRESH + O above THR_MAX
+    offset_wait_raised(OFFSET_SLOTS / 2, "before the THRESH write", offset);
+    if (offset < 0) return;
+    thresh = 32'h8000 - offset / 2;
+    cfr_cfg = {12'h0, 4'(OFFSET_WINDOW), 16'(thresh)};
+    reg_write(REG_CFR_CFG, cfr_cfg);
+    cover_hit("THRESH written with THRESH + O above THR_MAX");
+    offset_check_in_force(master.done_edge, thresh, offset, "THRESH above THR_MAX - O");
+
+    // THRESH restored, then THR_MAX below THRESH + O
+    cfr_cfg = {12'h0, 4'(OFFSET_WINDOW), 16'(OFFSET_THRESH)};
+    reg_write(REG_CFR_CFG, cfr_cfg);
+    offset_check_in_force(master.done_edge, OFFSET_THRESH, offset, "THRESH restored");
+    offset_wait_raised(OFFSET_SLOTS - 4 * fsc_frame_length, "before the THR_MAX write", offset);
+    if (offset < 0) return;
+    thr_max = OFFSET_THRESH + offset - OFFSET_LOWERED;
+    reg_write(REG_FSC_THR, {16'(thr_max), 16'(OFFSET_STEP)});
+    cover_hit("THR_MAX written below THRESH + O");
+    offset_check_in_force(master.done_edge, OFFSET_THRESH, offset, "THR_MAX below THRESH + O");
+    run_until(OFFSET_SLOTS);
+  endtask
+
+  // ==========================================================================
   // fsc_build: short fair-share run on any carrier count
   // ==========================================================================
   localparam int BUILD_SLOTS = 100000;
