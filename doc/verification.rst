@@ -424,103 +424,112 @@ replace a test.
 Each test is a method of ``vl_tests`` chosen by ``+TEST=name`` and runs on a
 fixed seed. The tests are listed below.
 
-===============  =========================================================================
-Test             Stimulus and checks
-===============  =========================================================================
-``passthrough``  Two carriers at rms 0.14 with full-scale corner samples and gaps. DPD
-                 bypass on, then off with the identity set, then CFR enabled with no
-                 valid pulse. Every output is checked bit-exactly.
-``regs``         Reset values of every register, coefficient and counter. Byte offsets
-                 in ``paddr[1:0]``, read-only writes, random RW values with strobes,
-                 clamps of ``FRAME_LOG2`` and ``WINDOW``, ``CTRL`` fields, shadow
-                 registers, ``CAP_ADDR``, ``pslverr`` on unmapped addresses, counter
-                 clear, STATUS write-one-to-clear, ``irq``, a refused COMMIT and SWAP
-                 pair, a COMMIT without its strobe, and a STATUS clear that meets an
-                 underflow in the same cycle.
-``underflow``    Random gaps with an exact ``UNDERFLOW`` count, a clear, ``CTRL.ENABLE``
-                 low (invalid slots that are not counted), a 300-slot underflow run,
-                 and STATUS and counter clears that meet an underflow in every cycle.
-``commit``       Two carriers committed with ``COMMIT_PEND`` probed and shadow writes and
-                 ``CMD.COMMIT`` refused while pending. Active registers, weights,
-                 ``CFR_EFF`` and ``STATE`` after the frame start. One carrier retuned,
-                 then every carrier disabled (pass-through checked from ``F + 128``).
-``coef``         Coefficient writes refused to the active bank, with ``ADAPT_EN`` set and
-                 to unmapped entries. ``CMD.SWAP`` refused while the idle bank is not
-                 host-loaded or ``ADAPT_EN`` is set. Three random sets loaded with mixed
-                 strobes, read back and swapped in, then a swap back to the older set.
-``bypass``       A random coefficient set in traffic with gaps, ``DPD_BYPASS`` toggled six
-                 times. Bypassed ranges are checked bit-exactly and latency everywhere.
-``limiter``      Four carriers at rms 0.15 with ``LIMIT`` at 0.3. The magnitude bound is
-                 checked, ``LIM_CLIP`` must stay constant in DPD bypass, and
-                 ``STATUS.LIM_CLIP`` is set.
-``cfr1``         One QPSK carrier at 9.6 Msym/s and rms 0.2, threshold 0.26, frames of
-                 1,024 slots. The output must have fewer samples above the threshold
-                 than the input.
-``cfr8``         Eight carriers, QPSK and 16-QAM at 4.8 and 9.6 Msym/s, rms 0.1,
-                 threshold 0.224, budgets 3% to 8%. Shadow writes are refused while
-                 pending. Fewer samples above the threshold at the output.
-``cluster``      One carrier at rms 0.05 with peak clusters against a threshold of 0.3.
-                 ``UNSERVED1`` must be 3 per burst after the commit (plus at most one
-                 burst that straddles it), ``STATUS.UNSERVED`` set, counter clear.
-``reset_mid``    Reset while a commit is pending, then a read of ``ID`` in the first
-                 cycle after reset and all reset values. Reset with CFR active in the
-                 middle of an APB transfer, then a ``CTRL`` write in the first cycle.
-                 A one-cycle reset in traffic.
-``random_init``  Every flip-flop of ``vl_top`` starts from a random value, then reset,
-                 reset values, pass-through with gaps, a commit and a coefficient set.
-``recommit``     Three carriers at rms 0.16, threshold 0.26, window 4, frames of 2,048
-                 slots. The first commit fills pulse bank 1. The second retunes two
-                 carriers with new classes and budgets and disables the third, so that
-                 CFR runs on bank 0. The third re-enables that carrier and is issued
-                 within 600 slots of the second frame start, while generators may still
-                 hold bank 1. Each commit is checked for its bound, ``COMMIT_DONE``,
-                 ``STATE`` and ``CFR_EFF``, and ``UNSERVED1`` against the peak search.
-``thresh_edge``  Isolated peaks of CORDIC magnitude ``Tc-1``, ``Tc`` and ``Tc+1``, four
-                 of each, then equal magnitudes at distances 1, ``W`` and ``W+1`` and
-                 three at spacing ``W``, at 0.6 of full scale and at ``Tc+1``. Window 1
-                 with a random threshold from 0.27 to 0.32, then window 8 with one from
-                 0.33 to 0.38. Six large peaks follow each group, so that a qualified
-                 head peak leaves one of them unserved. The isolated peaks found are
-                 written as ``C`` records, and ``UNSERVED1`` is checked against the
-                 peak search.
-``cnt_collide``  A run of 1,400 underflow slots with ``UNDERFLOW`` cleared after 700 of
-                 them, so that the clear meets an increment. After the counts settle
-                 the count must be at least one more than the underflow slots after the
-                 clear and at most those from 300 slots before it, with the overflow bit
-                 clear. The model decides the exact count.
-``reset_synth``  Two carriers, frames of 1,024 slots and the fair-share controller at its
-                 reset settings. Reset while ``STATE`` shows the pulse synthesis of a
-                 commit (``SYNTH_BUSY``), the synthesis of a weight update
-                 (``UPDATE_PEND`` and ``SYNTH_BUSY``) and an update waiting for its frame
-                 start (``UPDATE_PEND`` after the synthesis). After each reset, a transfer
-                 in the first cycle, every reset value and ``RESTORE``, then four frames
-                 with CFR enabled at a threshold of 0.09, which must pass through
-                 bit-exactly with both pulse banks invalid. A last commit makes CFR
-                 active again.
-``params``       Run on five builds: ``NUM_CARRIERS`` 1, ``DPD_ORDER`` 3 and 9,
-                 ``DPD_MEMORY`` 1 and 6 (``params_car1``, ``params_ord3``,
-                 ``params_ord9``, ``params_mem1``, ``params_mem6``). ``BUILD``, both
-                 coefficient banks, unmapped carrier and coefficient addresses, one CFR
-                 commit and one random set.
-``soak``         Over 2,000,000 samples of the adaptation stimulus with the plant on the
-                 feedback port and two resets in traffic, each inside an APB transfer
-                 at even odds and followed by a transfer in the first cycle and every
-                 reset value. At the start and after each reset every event below
-                 comes once in random order, then at random, 1,000 to 30,000 slots
-                 apart: gap patterns, gap-free bursts, stalls, peak clusters,
-                 ``CTRL.ENABLE`` low, a bounded DPD bypass, limiter, threshold and
-                 ``CFR_EN`` changes, carrier commits, host coefficient sets (refused
-                 while ``ADAPT_EN`` is set, then at even odds loaded once the engine is
-                 stopped), adaptation started and stopped, a few
-                 frames of the fair-share controller, register and counter reads,
-                 ``UNDERFLOW`` checked and cleared, and ``IRQ_EN`` with the ``irq``
-                 level. Each adaptation start runs gap-free, with only requests that
-                 leave the iteration running, until a trial is judged. The test fails
-                 when ``dac_valid`` stays low longer than the input slots it presents,
-                 ``s_axis_tready`` stays low more than two edges with ``CTRL.ENABLE``
-                 set, ``pready`` takes more than four wait states, a counter falls
-                 without a clear, or the engine, a commit or an update does not finish.
-===============  =========================================================================
+==================  =========================================================================
+Test                Stimulus and checks
+==================  =========================================================================
+``passthrough``     Two carriers at rms 0.14 with full-scale corner samples and gaps. DPD
+                    bypass on, then off with the identity set, then CFR enabled with no
+                    valid pulse. Every output is checked bit-exactly.
+``regs``            Reset values of every register, coefficient and counter. Byte offsets
+                    in ``paddr[1:0]``, read-only writes, random RW values with strobes,
+                    clamps of ``FRAME_LOG2`` and ``WINDOW``, ``CTRL`` fields, shadow
+                    registers, ``CAP_ADDR``, ``pslverr`` on unmapped addresses, counter
+                    clear, STATUS write-one-to-clear, ``irq``, a refused COMMIT and SWAP
+                    pair, a COMMIT without its strobe, and a STATUS clear that meets an
+                    underflow in the same cycle.
+``underflow``       Random gaps with an exact ``UNDERFLOW`` count, a clear, ``CTRL.ENABLE``
+                    low (invalid slots that are not counted), a 300-slot underflow run,
+                    and STATUS and counter clears that meet an underflow in every cycle.
+``commit``          Two carriers committed with ``COMMIT_PEND`` probed and shadow writes and
+                    ``CMD.COMMIT`` refused while pending. Active registers, weights,
+                    ``CFR_EFF`` and ``STATE`` after the frame start. One carrier retuned,
+                    then every carrier disabled (pass-through checked from ``F + 128``).
+``coef``            Coefficient writes refused to the active bank, with ``ADAPT_EN`` set and
+                    to unmapped entries. ``CMD.SWAP`` refused while the idle bank is not
+                    host-loaded or ``ADAPT_EN`` is set. Three random sets loaded with mixed
+                    strobes, read back and swapped in, then a swap back to the older set.
+``bypass``          A random coefficient set in traffic with gaps, ``DPD_BYPASS`` toggled six
+                    times. Bypassed ranges are checked bit-exactly and latency everywhere.
+``act_full_scale``  A constant input of (-32768, -32768), first through the identity set,
+                    then through a host-loaded bank holding only ``a[2][0]`` =
+                    (-32768, -32768), then through one holding only ``a[K][M-1]`` with the
+                    same value. Every basis term from ``b_2`` on saturates to
+                    (-32768, -32768), so both shifted products of the term are 2^21 and the
+                    term is (0, 2^22). The testbench predicts (0, 32767) from sections 6.1
+                    and 6.2 of the interface specification and checks every slot from
+                    ``c + 21`` after each swap. ``act_full_scale_max`` runs it with
+                    ``DPD_ORDER`` 9 and ``DPD_MEMORY`` 6.
+``limiter``         Four carriers at rms 0.15 with ``LIMIT`` at 0.3. The magnitude bound is
+                    checked, ``LIM_CLIP`` must stay constant in DPD bypass, and
+                    ``STATUS.LIM_CLIP`` is set.
+``cfr1``            One QPSK carrier at 9.6 Msym/s and rms 0.2, threshold 0.26, frames of
+                    1,024 slots. The output must have fewer samples above the threshold
+                    than the input.
+``cfr8``            Eight carriers, QPSK and 16-QAM at 4.8 and 9.6 Msym/s, rms 0.1,
+                    threshold 0.224, budgets 3% to 8%. Shadow writes are refused while
+                    pending. Fewer samples above the threshold at the output.
+``cluster``         One carrier at rms 0.05 with peak clusters against a threshold of 0.3.
+                    ``UNSERVED1`` must be 3 per burst after the commit (plus at most one
+                    burst that straddles it), ``STATUS.UNSERVED`` set, counter clear.
+``reset_mid``       Reset while a commit is pending, then a read of ``ID`` in the first
+                    cycle after reset and all reset values. Reset with CFR active in the
+                    middle of an APB transfer, then a ``CTRL`` write in the first cycle.
+                    A one-cycle reset in traffic.
+``random_init``     Every flip-flop of ``vl_top`` starts from a random value, then reset,
+                    reset values, pass-through with gaps, a commit and a coefficient set.
+``recommit``        Three carriers at rms 0.16, threshold 0.26, window 4, frames of 2,048
+                    slots. The first commit fills pulse bank 1. The second retunes two
+                    carriers with new classes and budgets and disables the third, so that
+                    CFR runs on bank 0. The third re-enables that carrier and is issued
+                    within 600 slots of the second frame start, while generators may still
+                    hold bank 1. Each commit is checked for its bound, ``COMMIT_DONE``,
+                    ``STATE`` and ``CFR_EFF``, and ``UNSERVED1`` against the peak search.
+``thresh_edge``     Isolated peaks of CORDIC magnitude ``Tc-1``, ``Tc`` and ``Tc+1``, four
+                    of each, then equal magnitudes at distances 1, ``W`` and ``W+1`` and
+                    three at spacing ``W``, at 0.6 of full scale and at ``Tc+1``. Window 1
+                    with a random threshold from 0.27 to 0.32, then window 8 with one from
+                    0.33 to 0.38. Six large peaks follow each group, so that a qualified
+                    head peak leaves one of them unserved. The isolated peaks found are
+                    written as ``C`` records, and ``UNSERVED1`` is checked against the
+                    peak search.
+``cnt_collide``     A run of 1,400 underflow slots with ``UNDERFLOW`` cleared after 700 of
+                    them, so that the clear meets an increment. After the counts settle
+                    the count must be at least one more than the underflow slots after the
+                    clear and at most those from 300 slots before it, with the overflow bit
+                    clear. The model decides the exact count.
+``reset_synth``     Two carriers, frames of 1,024 slots and the fair-share controller at its
+                    reset settings. Reset while ``STATE`` shows the pulse synthesis of a
+                    commit (``SYNTH_BUSY``), the synthesis of a weight update
+                    (``UPDATE_PEND`` and ``SYNTH_BUSY``) and an update waiting for its frame
+                    start (``UPDATE_PEND`` after the synthesis). After each reset, a transfer
+                    in the first cycle, every reset value and ``RESTORE``, then four frames
+                    with CFR enabled at a threshold of 0.09, which must pass through
+                    bit-exactly with both pulse banks invalid. A last commit makes CFR
+                    active again.
+``params``          Run on five builds: ``NUM_CARRIERS`` 1, ``DPD_ORDER`` 3 and 9,
+                    ``DPD_MEMORY`` 1 and 6 (``params_car1``, ``params_ord3``,
+                    ``params_ord9``, ``params_mem1``, ``params_mem6``). ``BUILD``, both
+                    coefficient banks, unmapped carrier and coefficient addresses, one CFR
+                    commit and one random set.
+``soak``            Over 2,000,000 samples of the adaptation stimulus with the plant on the
+                    feedback port and two resets in traffic, each inside an APB transfer
+                    at even odds and followed by a transfer in the first cycle and every
+                    reset value. At the start and after each reset every event below
+                    comes once in random order, then at random, 1,000 to 30,000 slots
+                    apart: gap patterns, gap-free bursts, stalls, peak clusters,
+                    ``CTRL.ENABLE`` low, a bounded DPD bypass, limiter, threshold and
+                    ``CFR_EN`` changes, carrier commits, host coefficient sets (refused
+                    while ``ADAPT_EN`` is set, then at even odds loaded once the engine is
+                    stopped), adaptation started and stopped, a few
+                    frames of the fair-share controller, register and counter reads,
+                    ``UNDERFLOW`` checked and cleared, and ``IRQ_EN`` with the ``irq``
+                    level. Each adaptation start runs gap-free, with only requests that
+                    leave the iteration running, until a trial is judged. The test fails
+                    when ``dac_valid`` stays low longer than the input slots it presents,
+                    ``s_axis_tready`` stays low more than two edges with ``CTRL.ENABLE``
+                    set, ``pready`` takes more than four wait states, a counter falls
+                    without a clear, or the engine, a commit or an update does not finish.
+==================  =========================================================================
 
 The model check verifies every DAC sample, every read value and every
 ``pslverr`` of every test bit-exactly against the interface specification.
@@ -901,89 +910,109 @@ Figure                 Unit    Definition
 
 The tests are listed below.
 
-===================  ============================================================================
-Test                 Stimulus and checks
-===================  ============================================================================
-``fsc_share``        Four carriers of classes 1 and 2, QPSK and 16-QAM, budgets 3 % to 8 %,
-                     frames of 4,096 slots. At least 18 updates. Over the last six used frames
-                     every estimate is within its budget, each carrier's mean distance from its
-                     share is within 1 dB and the measured shares add up to one. The check
-                     holds ``cfr_evm_c`` to the budget and ``cfr_share_c`` to 1 dB over those
-                     frames, and ``share_track_c`` to 0.5 dB over the last twelve.
-``fsc_enable``       Carriers enabled one commit at a time from reset, then all disabled (pulse
-                     bank invalid, CFR inactive, output checked bit-exactly from 128 slots after
-                     the frame start), then two enabled again. Seeded and kept weights are
-                     checked at every commit. ``fsc_enable_car1`` runs it with one carrier,
-                     whose weight must stay 16384 through the updates.
-``fsc_retune``       Four carriers, frames of 8,192. Adaptation is started so that a Gram
-                     capture begins at the frame start of a decision. 2,200 slots in, with the
-                     capture running and an update pending, carrier 1 moves from -12 to 33 MHz.
-                     The commit must apply at the next frame start, where the stream moves the
-                     carrier, and the pending update is discarded. The committed coefficients
-                     and bank are unchanged. The check measures ``cfr_oob`` on 16,384 slots
-                     each side, leaving out the 128 slots where old and new pulses overlap, and
-                     holds ``cfr_evm_shift_c`` of the other carriers to 1 dB.
-``fsc_silent``       Three carriers, one enabled with no signal. ``SILENT`` is set, its
-                     ``SHARE`` reads zero, the threshold stays at ``THRESH``, CFR stays active
-                     and the other two are steered. The signal then arrives at a frame start,
-                     after which ``SILENT`` is no longer set and the carrier has an estimate.
-``fsc_cluster``      Bursts of nine peaks against six generators on two weak carriers with small
-                     budgets. ``UNSERVED1`` counts three per burst, ``THR_RAISED`` and
-                     ``UNSERVED`` are set, and the threshold rises by ``THR_STEP`` until one more
-                     step would pass ``THR_MAX``.
-``fsc_update_once``  Four carriers, frames of 8,192 and ``WEIGHT_STEP`` 16. At least four
-                     updates, each judged by a frame measured entirely under the one before.
-                     The update period is not assumed, only its bounds.
-``fsc_sample_edge``  Three carriers with budgets at full scale, frames of 2,048, 47 frames in
-                     all. Each step writes a fair-share setting at a chosen edge around the
-                     frame start ``F'`` that ends a used frame ``F``, with a value that
-                     changes the decision on ``F`` if it is taken: a ``SIGNAL_FLOOR`` of
-                     0xFFFF, which silences every carrier, a ``RAISE`` of zero, which raises
-                     the threshold, ``FSC_EN`` clear, which leaves the frame unused,
-                     ``WEIGHT_STEP`` 64 instead of 8, or, with a ``RAISE`` of zero written
-                     eight edges before ``F'``, a ``THR_MAX`` equal to ``THRESH`` or a
-                     ``THR_STEP`` of 0x2000, either of which stops the raise. Every setting
-                     is written at ``F'-1`` and must change the decision, and at ``F'``,
-                     where it must not. ``SIGNAL_FLOOR`` and ``FSC_GUARD`` are also
-                     written at ``F'+1``, ``FSC_EN`` and ``WEIGHT_STEP`` at ``F'+1`` and
-                     ``THR_STEP`` doubled at ``F'+2``, each of which must leave the
-                     decision unchanged. A setting written at ``F'`` or later is kept until
-                     after the decision. One written at ``F'-1`` is restored two or five
-                     edges after ``F'``, except ``FSC_EN``, which stays clear past the
-                     next frame start so that the next frame is unused too. Every write
-                     must complete at its edge. Each step checks ``UPDATE_PEND``,
-                     ``SILENT``, ``THR_RAISED`` and, for silent carriers, a zero
-                     ``SHARE``, and the polls check the size of each raise and the
-                     weight step of each update. Exactly two raises are expected. The
-                     check judges every ``SHARE``, weight and threshold in force.
-``fsc_commit_edge``  Three carriers with budgets at full scale and a ``RAISE`` of zero, so
-                     every used frame raises, frames of 4,096. Carrier commits complete one
-                     edge before and at the edge that would apply a raising update, and one
-                     to four edges after its decision. Every update is discarded, one edge
-                     after the decision the frame is unused, two and three edges after it
-                     ``THR_RAISED`` stays clear and four edges after it ``THR_RAISED`` is
-                     set. The testbench checks ``THR_RAISED``, ``UPDATE_PEND``, the bank and
-                     the threshold in force after each command, and the check judges every
-                     read against the model.
-``fsc_discarded``    Three carriers at a budget of 5.25 %, frames of 4,096. Three quiet frames
-                     at a threshold of 0xFFFF fill the window history with signal alone, then
-                     a loud frame at 8,000 decides a raise that a commit discards 100 edges
-                     after the decision. The first frame under the commit is about twice its
-                     raise level, and its window is over the level only with the discarded
-                     frame in the history, so ``THR_RAISED`` must be set and the threshold in
-                     force must rise by one step, which the testbench and the check both judge.
-``fsc_build``        Short run with as many carriers as the build has, on a build of every
-                     count from 1 to 8 carriers (``fsc_car1`` to ``fsc_car8``).
-``fsc_papr``         The CFR targets on the standard layout: eight carriers of classes 1 and 2,
-                     QPSK and 16-QAM in turn, at rms 0.15, budgets 3 % to 8 %. The controller
-                     runs for 200,000 slots, then 196,608 slots are measured: ``ccdf7_z`` at
-                     most 2, ``cfr_oob`` at most -60 dBc, and for every carrier ``cfr_evm_c``
-                     within the budget and ``cfr_share_c`` within 1 dB.
-``fsc_papr_mix``     ``fsc_papr`` on the mixed layout (``+MIXED``): the same frequencies with
-                     classes 0, 1 and 2, one carrier of class 0 on the 3 % budget, QPSK and
-                     16-QAM, budgets 3 % to 8 %. Same checks, of which ``cfr_oob`` fails
-                     (section 4.7).
-===================  ============================================================================
+====================  ============================================================================
+Test                  Stimulus and checks
+====================  ============================================================================
+``fsc_share``         Four carriers of classes 1 and 2, QPSK and 16-QAM, budgets 3 % to 8 %,
+                      frames of 4,096 slots. At least 18 updates. Over the last six used frames
+                      every estimate is within its budget, each carrier's mean distance from its
+                      share is within 1 dB and the measured shares add up to one. The check
+                      holds ``cfr_evm_c`` to the budget and ``cfr_share_c`` to 1 dB over those
+                      frames, and ``share_track_c`` to 0.5 dB over the last twelve.
+``fsc_enable``        Carriers enabled one commit at a time from reset, then all disabled (pulse
+                      bank invalid, CFR inactive, output checked bit-exactly from 128 slots after
+                      the frame start), then two enabled again. Seeded and kept weights are
+                      checked at every commit. ``fsc_enable_car1`` runs it with one carrier,
+                      whose weight must stay 16384 through the updates.
+``fsc_retune``        Four carriers, frames of 8,192. Adaptation is started so that a Gram
+                      capture begins at the frame start of a decision. 2,200 slots in, with the
+                      capture running and an update pending, carrier 1 moves from -12 to 33 MHz.
+                      The commit must apply at the next frame start, where the stream moves the
+                      carrier, and the pending update is discarded. The committed coefficients
+                      and bank are unchanged. The check measures ``cfr_oob`` on 16,384 slots
+                      each side, leaving out the 128 slots where old and new pulses overlap, and
+                      holds ``cfr_evm_shift_c`` of the other carriers to 1 dB.
+``fsc_silent``        Three carriers, one enabled with no signal. ``SILENT`` is set, its
+                      ``SHARE`` reads zero, the threshold stays at ``THRESH``, CFR stays active
+                      and the other two are steered. The signal then arrives at a frame start,
+                      after which ``SILENT`` is no longer set and the carrier has an estimate.
+``fsc_cluster``       Bursts of nine peaks against six generators on two weak carriers with small
+                      budgets. ``UNSERVED1`` counts three per burst, ``THR_RAISED`` and
+                      ``UNSERVED`` are set, and the threshold rises by ``THR_STEP`` until one more
+                      step would pass ``THR_MAX``.
+``fsc_update_once``   Four carriers, frames of 8,192 and ``WEIGHT_STEP`` 16. At least four
+                      updates, each judged by a frame measured entirely under the one before.
+                      The update period is not assumed, only its bounds.
+``fsc_sample_edge``   Three carriers with budgets at full scale, frames of 2,048, 47 frames in
+                      all. Each step writes a fair-share setting at a chosen edge around the
+                      frame start ``F'`` that ends a used frame ``F``, with a value that
+                      changes the decision on ``F`` if it is taken: a ``SIGNAL_FLOOR`` of
+                      0xFFFF, which silences every carrier, a ``RAISE`` of zero, which raises
+                      the threshold, ``FSC_EN`` clear, which leaves the frame unused,
+                      ``WEIGHT_STEP`` 64 instead of 8, or, with a ``RAISE`` of zero written
+                      eight edges before ``F'``, a ``THR_MAX`` equal to ``THRESH`` or a
+                      ``THR_STEP`` of 0x2000, either of which stops the raise. Every setting
+                      is written at ``F'-1`` and must change the decision, and at ``F'``,
+                      where it must not. ``SIGNAL_FLOOR`` and ``FSC_GUARD`` are also
+                      written at ``F'+1``, ``FSC_EN`` and ``WEIGHT_STEP`` at ``F'+1`` and
+                      ``THR_STEP`` doubled at ``F'+2``, each of which must leave the
+                      decision unchanged. A setting written at ``F'`` or later is kept until
+                      after the decision. One written at ``F'-1`` is restored two or five
+                      edges after ``F'``, except ``FSC_EN``, which stays clear past the
+                      next frame start so that the next frame is unused too. Every write
+                      must complete at its edge. Each step checks ``UPDATE_PEND``,
+                      ``SILENT``, ``THR_RAISED`` and, for silent carriers, a zero
+                      ``SHARE``, and the polls check the size of each raise and the
+                      weight step of each update. Exactly two raises are expected. The
+                      check judges every ``SHARE``, weight and threshold in force.
+``fsc_commit_edge``   Three carriers with budgets at full scale and a ``RAISE`` of zero, so
+                      every used frame raises, frames of 4,096. Carrier commits complete one
+                      edge before and at the edge that would apply a raising update, and one
+                      to four edges after its decision. Every update is discarded, one edge
+                      after the decision the frame is unused, two and three edges after it
+                      ``THR_RAISED`` stays clear and four edges after it ``THR_RAISED`` is
+                      set. The testbench checks ``THR_RAISED``, ``UPDATE_PEND``, the bank and
+                      the threshold in force after each command, and the check judges every
+                      read against the model.
+``fsc_discarded``     Three carriers at a budget of 5.25 %, frames of 4,096. Three quiet frames
+                      at a threshold of 0xFFFF fill the window history with signal alone, then
+                      a loud frame at 8,000 decides a raise that a commit discards 100 edges
+                      after the decision. The first frame under the commit is about twice its
+                      raise level, and its window is over the level only with the discarded
+                      frame in the history, so ``THR_RAISED`` must be set and the threshold in
+                      force must rise by one step, which the testbench and the check both judge.
+``fsc_zero_weight``   White Gaussian input at 5,000 LSB rms, frames of 1,024, a threshold of
+                      0x2800 and ``FSC_EN`` clear. Carrier 0 is committed enabled with a budget
+                      of zero, so ``SB`` is zero and its weight reads 0. 2,000 cycles later it
+                      is given a budget of 0x1000 and committed again while it stays enabled.
+                      The kept weights then sum to zero, so the carrier is seeded from its
+                      budget and ``WEIGHT`` must read 16384. The check judges every ``WEIGHT``
+                      read and every output, including the cancellation by the bare impulse
+                      of the first bank.
+``fsc_offset_write``  Three carriers at rms 0.3 with budgets of 0x0040, so that every used
+                      frame raises the threshold, frames of 1,024, ``THRESH`` 0x3000,
+                      ``THR_STEP`` 0x1000 and ``THR_MAX`` 0x7FFF. Early in the frame where a
+                      raise applies an offset ``O`` of 0x1000 or more, ``THRESH`` is written
+                      as 0x8000 - O/2, so that ``THRESH + O`` lies between ``THR_MAX`` and
+                      0xFFFF, and ``CFR_EFF`` must read ``THRESH + O`` from the next frame
+                      start. ``THRESH`` is then restored, and after the next raise ``THR_MAX``
+                      is written 0x800 below ``THRESH + O``, after which ``CFR_EFF`` must still
+                      read ``THRESH + O``. The testbench takes ``O`` from ``CFR_EFF`` and the
+                      rule ``T = min(0xFFFF, THRESH + O)`` from section 5.5 of the interface
+                      specification, and the check judges every read and the decisions under
+                      the lowered ``THR_MAX``.
+``fsc_build``         Short run with as many carriers as the build has, on a build of every
+                      count from 1 to 8 carriers (``fsc_car1`` to ``fsc_car8``).
+``fsc_papr``          The CFR targets on the standard layout: eight carriers of classes 1 and 2,
+                      QPSK and 16-QAM in turn, at rms 0.15, budgets 3 % to 8 %. The controller
+                      runs for 200,000 slots, then 196,608 slots are measured: ``ccdf7_z`` at
+                      most 2, ``cfr_oob`` at most -60 dBc, and for every carrier ``cfr_evm_c``
+                      within the budget and ``cfr_share_c`` within 1 dB.
+``fsc_papr_mix``      ``fsc_papr`` on the mixed layout (``+MIXED``): the same frequencies with
+                      classes 0, 1 and 2, one carrier of class 0 on the 3 % budget, QPSK and
+                      16-QAM, budgets 3 % to 8 %. Same checks, of which ``cfr_oob`` fails
+                      (section 4.7).
+====================  ============================================================================
 
 The target runs ``fsc_papr_long`` to ``fsc_papr_long3`` of
 ``dv/cases/targets.txt`` take the mixed layout on three seeds, measure
