@@ -64,6 +64,7 @@ module vl_fsc_weight #(
   reg  [                  WGT_CAR_W-1:0] wgt_car;
   wire                                   wgt_last_car;
   reg  [NUM_CARRIERS*VL_FSC_VALUE_W-1:0] wgt_value;
+  reg                                    wgt_kept_on;
 
   wire [                VL_BUDGET_W-1:0] wgt_budget_car[0:VL_MAX_CARRIERS-1];
   wire [                VL_WEIGHT_W-1:0] wgt_weight_car[0:VL_MAX_CARRIERS-1];
@@ -204,6 +205,7 @@ module vl_fsc_weight #(
       wgt_car         <= {WGT_CAR_W{1'b0}};
       wgt_den         <= {WGT_SUM_W{1'b0}};
       wgt_value       <= {NUM_CARRIERS * VL_FSC_VALUE_W{1'b0}};
+      wgt_kept_on     <= 1'b0;
       wgt_factor_down <= WGT_UNITY;
       wgt_factor_up   <= WGT_UNITY;
       wgt_weight      <= {NUM_CARRIERS * VL_WEIGHT_W{1'b0}};
@@ -216,16 +218,21 @@ module vl_fsc_weight #(
           if (wgt_start) begin
             wgt_car         <= {WGT_CAR_W{1'b0}};
             wgt_den         <= {WGT_SUM_W{1'b0}};
+            wgt_kept_on     <= 1'b0;
             wgt_factor_down <= WGT_UNITY - {1'b0, wgt_step};
             wgt_factor_up   <= WGT_UNITY + {1'b0, wgt_step};
             wgt_state       <= (wgt_mode == WGT_MODE_COMMIT) ? WGT_BSUM : WGT_SCALE;
           end
         end
 
-        // budget sum of the shadow-enabled carriers
+        // budget sum and kept weights
         WGT_BSUM: begin
           if (wgt_sh_en_car[wgt_car]) begin
             wgt_den <= wgt_den + {{WGT_SUM_W - VL_BUDGET_W{1'b0}}, wgt_budget_car[wgt_car]};
+          end
+          if (wgt_sh_en_car[wgt_car] && wgt_act_en_car[wgt_car]
+              && (wgt_weight_car[wgt_car] != {VL_WEIGHT_W{1'b0}})) begin
+            wgt_kept_on <= 1'b1;
           end
           if (wgt_last_car) begin
             wgt_state <= WGT_SEED;
@@ -235,12 +242,13 @@ module vl_fsc_weight #(
           end
         end
 
-        // kept weights, budget seeds and zeros
+        // Kept weights that are all zero would leave the pulse a bare
+        // impulse, so the kept carriers are then seeded from their budgets.
         WGT_SEED: begin
           if (wgt_last_step) begin
             if (!wgt_sh_en_car[wgt_car]) begin
               wgt_value[VL_FSC_VALUE_W*wgt_car+:VL_FSC_VALUE_W] <= {VL_FSC_VALUE_W{1'b0}};
-            end else if (wgt_act_en_car[wgt_car]) begin
+            end else if (wgt_act_en_car[wgt_car] && wgt_kept_on) begin
               wgt_value[VL_FSC_VALUE_W*wgt_car+:VL_FSC_VALUE_W] <= {
                 {VL_FSC_VALUE_W - VL_WEIGHT_W{1'b0}}, wgt_weight_car[wgt_car]
               };
