@@ -324,6 +324,9 @@ module vl_fsc_chk #(
   logic [15:0] chk_dec_max;
   int unsigned chk_since_change;
   logic        chk_limit_known;
+  logic [15:0] chk_thresh_prev;
+  logic [15:0] chk_thr_max_prev;
+  logic        chk_limit_change;
 
   always_comb begin
     chk_weight_sum = 0;
@@ -336,6 +339,16 @@ module vl_fsc_chk #(
 
   // The offset bound is known only while THRESH and THR_MAX are those seen
   // by the decision that last raised the offset, from its frame start F' on.
+  // A change drops the bound in the cycle that first holds the new value,
+  // because the bound of the last raise does not apply to that value.
+  always_ff @(posedge clk) begin
+    chk_thresh_prev  <= reg_threshold;
+    chk_thr_max_prev <= reg_fsc_thr[31:16];
+  end
+
+  assign chk_limit_change = (reg_threshold != chk_thresh_prev) ||
+      (reg_fsc_thr[31:16] != chk_thr_max_prev);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chk_since_swap     <= VL_DRAIN_CYC;
@@ -352,7 +365,7 @@ module vl_fsc_chk #(
 
       if (fsc_dec_update) chk_dec_max <= chk_dec_set[40:25];
 
-      if (reg_threshold != $past(reg_threshold) || reg_fsc_thr[31:16] != $past(reg_fsc_thr[31:16])) begin
+      if (chk_limit_change) begin
         chk_since_change <= 0;
         chk_limit_known  <= 1'b0;
       end else begin
@@ -440,7 +453,7 @@ module vl_fsc_chk #(
 
   a_offset_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (chk_limit_known || fsc_offset == 16'd0) |->
+      ((chk_limit_known && !chk_limit_change) || fsc_offset == 16'd0) |->
       (32'(reg_threshold) + 32'(fsc_offset) <=
        ((reg_threshold > reg_fsc_thr[31:16]) ? 32'(reg_threshold) : 32'(reg_fsc_thr[31:16]))))
   else $error("THRESH + O above max(THRESH, THR_MAX)");
