@@ -652,8 +652,10 @@ repeat until the delay settles.
    signed Q8.8.
 #. Interpolation. With ``i0 = floor(d)`` and ``mu = d - i0``, a cubic
    Lagrange (Farrow) interpolator gives
-   ``y[n] = 4 * sum over k = -1..2 of h_k(mu) * f[n+40+i0+k]`` for every ``n``,
-   rounded and saturated to 16 bits, with
+   ``y[n] = sat16((sum over k = -1..2 of H_k * f[n+40+i0+k] + 2048) >>> 12)``
+   for every ``n``, per component and computed exactly. The taps ``H_k``
+   are the Lagrange weights in Q2.14, ``16384 * h_k(mu)`` rounded to the
+   nearest integer (ties to even), with
    ``h_-1 = -mu(mu-1)(mu-2)/6``, ``h_0 = (mu+1)(mu-1)(mu-2)/2``,
    ``h_1 = -(mu+1)mu(mu-2)/2``, ``h_2 = (mu+1)mu(mu-1)/6``. The same pass
    forms the fit sums listed below over the processing range, as exact

@@ -1123,9 +1123,9 @@ interface specification as exact integers with a reference of its own. It
 runs five passes: full-range random samples, samples at the extremes of
 their widths, a band-limited tone with Lagrange taps, the same pass started
 again in the cycle of ``farrow_done``, and a pass after a reset in the
-middle of another. The specification does not say how an exact half of
-``y`` rounds, so the stimulus moves the few samples that would give one, and
-tie rounding is not checked. The checks are listed below.
+middle of another. The stimulus moves the few samples that would give an
+exact half of ``y``, so the rounding of a half is not checked. The checks are
+listed below.
 
 ===========================  ====================================================================
 Check                        Passes when
