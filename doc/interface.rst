@@ -148,8 +148,10 @@ address not listed in section 8 returns ``pslverr`` on read and on write.
 
 The frame counter advances once per slot and wraps every ``2^FRAME_LOG2``
 slots. Slot ``s`` is a frame start when ``s mod 2^FRAME_LOG2 = 0``, so slot 0
-is a frame start. A write to ``FRAME`` takes effect at once. The next frame
-start is then the next slot whose index is a multiple of the new length.
+is a frame start. A write to ``FRAME`` that completes at edge ``c`` decides
+the frame starts from slot ``c + 2`` on, and slot ``c + 1`` still follows the
+old length. The next frame start is then the next slot whose index is a
+multiple of the new length.
 
 Changes are applied at one of two kinds of point.
 
