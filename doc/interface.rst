@@ -135,7 +135,9 @@ the shadow carrier registers and the coefficient window) is judged in the
 first access cycle against the state of that cycle, and acts at the edge that
 ends it, one edge before the transfer completes. The decision and its effect
 therefore see the same state, whatever the adaptation engine does in that
-cycle. Every other write acts at the completing edge.
+cycle. Every other write acts at the completing edge. A register read returns
+the state of its first access cycle, and a read of the coefficient or step
+window the state of its setup cycle.
 
 A write updates only the bytes whose strobe is set. A field that spans
 several bytes is taken as a whole word from the register's current value with
