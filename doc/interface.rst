@@ -585,8 +585,12 @@ boundary (section 3). It is accepted only while ``ADAPT_EN`` is clear, the
 engine is idle and the idle bank's host-loaded flag is set. Otherwise it
 returns ``pslverr`` and changes nothing. The flag of a bank is cleared by
 reset and by every engine write to that bank, so that a swap never installs a
-candidate the engine wrote or half wrote. An accepted swap sets
-``SWAP_DONE``. Coefficients of either bank can be read at any time.
+candidate the engine wrote or half wrote. An accepted swap changes
+``STATE.COEF_ACTIVE`` and ``COEF_COMMIT`` and sets ``SWAP_DONE`` at the edge
+where it acts. The bank it takes out of use can be written from then on, and
+every slot before the swap's slot ``S`` (section 3) still uses the values
+that bank held at the swap. Coefficients of either bank can be read at any
+time.
 
 7. Adaptation
 =============

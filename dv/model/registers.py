@@ -170,7 +170,7 @@ LATENCY_UNDERFLOW = (0, 8)
 LATENCY_UNSERVED = (-2, 8)
 LATENCY_CLIP = (-40, 8)
 LATENCY_COMMIT = (0, 2)
-LATENCY_SWAP = (0, SWITCH_EARLY + SWITCH_LATE)
+LATENCY_SWAP = (0, 0)
 UPDATE_APPLY = 2 * DECIDE
 
 
@@ -593,9 +593,6 @@ class ControlModel:
         if decision.any_silent:
             self.fsc_events[ST_SILENT].append(status_window(edge))
 
-    def swap_settling(self, edge):
-        return any(swap[0] < edge <= swap[0] + SWITCH_EARLY + SWITCH_LATE for swap in self.swaps)
-
     # -------------------------------------------------------------------------
     # Address decode
     # -------------------------------------------------------------------------
@@ -720,17 +717,8 @@ class ControlModel:
             return None, "engine state unknown"
         if bank == self.coef_bank:
             return 1, "coefficient write to the active bank"
-        expected = 0
-        note = ""
-        if self.swap_settling(record.edge):
-            # The bank just swapped out may still be tagged active inside the
-            # switch window, so either response is accepted there.
-            expected = None
-            note = "write to the bank just swapped out"
-            if record.err:
-                return expected, note
         self.store_coef(bank, k, lag, record)
-        return expected, note
+        return 0, ""
 
     def store_coef(self, bank, k, lag, record):
         old = int(self.coef[bank, k, lag])
@@ -924,9 +912,7 @@ class ControlModel:
         static = (self.coef_bank * (STATE_COEF_ACTIVE | STATE_COEF_COMMIT)
                   | self.host_loaded[0] << STATE_HOST_LOADED
                   | self.host_loaded[1] << (STATE_HOST_LOADED + 1))
-        settling = STATE_COEF_ACTIVE | STATE_COEF_COMMIT if self.swap_settling(edge) else 0
-        if self.engine_unknown:
-            settling |= STATE_BANK_BITS | STATE_ENGINE_BITS
+        settling = STATE_BANK_BITS | STATE_ENGINE_BITS if self.engine_unknown else 0
         return ("state", (static, settling | waiting))
 
     # -------------------------------------------------------------------------
@@ -1058,7 +1044,7 @@ class ControlModel:
         applied = np.array([commit.apply_edge for commit in self.commits
                             if commit.apply_edge <= self.last_edge], dtype=np.int64)
         sources[ST_COMMIT_DONE].append((applied, LATENCY_COMMIT))
-        swapped = np.array([swap[0] for swap in self.swaps], dtype=np.int64)
+        swapped = np.array([swap[0] - 1 for swap in self.swaps], dtype=np.int64)
         sources[ST_SWAP_DONE].append((swapped, LATENCY_SWAP))
         for bit, windows in self.fsc_events.items():
             sources[bit].extend(("window", first, last) for first, last in windows)
