@@ -1029,8 +1029,8 @@ Offset   Name          Access  Reset   Fields
 
 Coefficient ``a[k][m]`` of bank ``b`` is at ``0x400 + 0x200*b +
 4*(8*(k-1) + m)``, with I in [15:0] and Q in [31:16]. Entries with
-``k > DPD_ORDER`` or ``m >= DPD_MEMORY`` are unmapped. Reads are always
-allowed. Writes follow section 6.4.
+``k > DPD_ORDER`` or ``m >= DPD_MEMORY`` are unmapped. The window is
+read-write (RW). Reads are always allowed, and writes follow section 6.4.
 
 8.5 Capture window
 ------------------
@@ -1052,9 +1052,9 @@ section 2.5, and a refused read leaves the index unchanged.
 
 The solved step ``delta[p]`` of the last Newton step is at
 ``0x900 + 8*p`` (real part) and ``0x904 + 8*p`` (imaginary part), binary32,
-for ``p = 0 .. K*M-1``. A read returns ``pslverr`` when the engine is not
-idle in its first access cycle.
-Other addresses from 0x900 to 0xAFC are unmapped.
+for ``p = 0 .. K*M-1``. The window is read-only (RO), so a write returns
+``pslverr``. A read returns ``pslverr`` when the engine is not idle in its
+first access cycle. Other addresses from 0x900 to 0xAFC are unmapped.
 
 9. Requests that meet
 =====================

@@ -1391,12 +1391,13 @@ cleared. An RW field must change on every bit, an RO register must refuse
 every write with ``pslverr`` and change no bit, a WO register must read zero,
 a W1C bit must clear exactly where a one is written and a WC counter must
 clear on every completed write. A status or counter clear from any other
-register or an unmapped address fails. The specification gives the
-coefficient and step windows no access code, so the check takes them as RW
-and RO. With one access type changed at a time in a scratch copy of the
-specification (``CTRL`` RW to RO, ``STATUS`` W1C to RW, ``CMD`` WO to RW,
-``CFR_EFF`` RO to WO, the counters WC to RW and five more), the check failed
-every time. A header field mask above bit 0 without its shift macro is
+register or an unmapped address fails. The access codes of the coefficient
+and step windows are read from their sections of the register map. With one
+access type changed at a time in a scratch copy of the specification
+(``CTRL`` RW to RO, ``STATUS`` W1C to RW, ``CMD`` WO to RW, ``CFR_EFF`` RO
+to WO, the counters WC to RW, the coefficient window RW to RO, the step
+window RO to RW and five more), the check failed every time, and it reports
+a window whose code is missing. A header field mask above bit 0 without its shift macro is
 reported, not taken as a shift of 0.
 
 The sweep drives the inputs of the register unit directly, so it shows what

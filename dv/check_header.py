@@ -422,10 +422,7 @@ SPEC_ROW = re.compile(rf"^0x[0-9A-Fa-f]+\s+(\w+)\s+({ACCESS_TYPES})\s", re.M)
 SPEC_INLINE = re.compile(rf"``(\w+)``\s+\(0x[0-9A-Fa-f]+,\s+({ACCESS_TYPES})[,)]")
 SPEC_CODE = re.compile(rf"\(({ACCESS_TYPES})\)")
 
-# The specification gives the two windows no access code. Coefficients are
-# written under the bank rules and read at any time, and the step window is
-# described for reads alone.
-WINDOW_ACCESS = {"COEF": "RW", "STEP": "RO"}
+WINDOW_SECTIONS = {"COEF": "Coefficient window", "STEP": "Step window"}
 
 
 def read_access(path):
@@ -440,10 +437,16 @@ def read_access(path):
     chapter = sections["Register map"][0]
     text = "".join(body for number, body in sections.values() if number.split(".")[0] == chapter)
     access = dict(SPEC_ROW.findall(text) + SPEC_INLINE.findall(text))
+    if not access:
+        return {}
     counters = SPEC_CODE.findall(sections.get("Event counters", ("", ""))[1])
     if len(set(counters)) == 1:
         access["CNT"] = counters[0]
-    return {**access, **WINDOW_ACCESS} if access else {}
+    for key, title in WINDOW_SECTIONS.items():
+        codes = SPEC_CODE.findall(sections.get(title, ("", ""))[1])
+        if len(set(codes)) == 1:
+            access[key] = codes[0]
+    return access
 
 
 def access_fields(key, c_header):
