@@ -353,7 +353,9 @@ A commit takes priority over a weight update. A commit requested while an
 update is being synthesized waits for that synthesis to end and then
 overwrites the idle bank. An update not yet applied when a commit is
 requested is discarded, and so is one that would apply at the edge where the
-``CMD.COMMIT`` write completes.
+``CMD.COMMIT`` write completes. A commit that acts at the edge where an
+update applies, its write completing one edge later, lets the update apply
+and then starts from the weights it applied.
 
 5.4 Share measurement
 ---------------------
