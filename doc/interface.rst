@@ -964,8 +964,11 @@ Addr     Name          Access  Reset         Fields
                                              capture, signed Q8.8
 =======  ============  ======  ============  =========================================
 
-``STATE.UPDATE_PEND`` is set from the decision of a weight update until the
-frame start that applies it, or until a commit discards it.
+``STATE.SYNTH_BUSY`` is set while the pulse synthesis of a commit or an
+update runs (weights, drain of the idle bank and pulse write), and while a
+commit waits for one to end. A commit sets it at the edge where its ``CMD``
+write completes. ``STATE.UPDATE_PEND`` is set from the decision of a weight
+update until the frame start that applies it, or until a commit discards it.
 ``FRAME_LOG2`` and ``WINDOW`` are stored clamped to their ranges, so a read
 returns the value in use. Every other field reads back as written, and the
 floor of ``LAMBDA`` is applied where the value is used. ``CFR_EFF`` bit 20
