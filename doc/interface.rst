@@ -135,7 +135,9 @@ the shadow carrier registers and the coefficient window) is judged in the
 first access cycle against the state of that cycle, and acts at the edge that
 ends it, one edge before the transfer completes. The decision and its effect
 therefore see the same state, whatever the adaptation engine does in that
-cycle. Every other write acts at the completing edge.
+cycle. Every other write acts at the completing edge. A register read returns
+the state of its first access cycle, and a read of the coefficient or step
+window the state of its setup cycle.
 
 A write updates only the bytes whose strobe is set. A field that spans
 several bytes is taken as a whole word from the register's current value with
@@ -148,8 +150,10 @@ address not listed in section 8 returns ``pslverr`` on read and on write.
 
 The frame counter advances once per slot and wraps every ``2^FRAME_LOG2``
 slots. Slot ``s`` is a frame start when ``s mod 2^FRAME_LOG2 = 0``, so slot 0
-is a frame start. A write to ``FRAME`` takes effect at once. The next frame
-start is then the next slot whose index is a multiple of the new length.
+is a frame start. A write to ``FRAME`` that completes at edge ``c`` decides
+the frame starts from slot ``c + 2`` on, and slot ``c + 1`` still follows the
+old length. The next frame start is then the next slot whose index is a
+multiple of the new length.
 
 Changes are applied at one of two kinds of point.
 
@@ -349,7 +353,9 @@ A commit takes priority over a weight update. A commit requested while an
 update is being synthesized waits for that synthesis to end and then
 overwrites the idle bank. An update not yet applied when a commit is
 requested is discarded, and so is one that would apply at the edge where the
-``CMD.COMMIT`` write completes.
+``CMD.COMMIT`` write completes. A commit that acts at the edge where an
+update applies, its write completing one edge later, lets the update apply
+and then starts from the weights it applied.
 
 5.4 Share measurement
 ---------------------
@@ -496,6 +502,14 @@ are zero for a live carrier whose ``N_c`` is zero. When ``S_c`` is zero and
 ``N_c`` is not, which needs a ``SIGNAL_FLOOR`` of zero, the EVM field is
 0xFFFF.
 
+The CFR targets need a ``THR_STEP`` of 64 and frames of 4,096 slots
+(``FRAME_LOG2`` 12), with ``THRESH`` about 6 dB above the input rms. So set,
+an eight-carrier composite of classes 1 and 2 with budgets of 3 % to 8 %
+reached 6.7 to 6.9 dB PAPR at 1e-4, with every carrier at 0.85 of its budget
+or less and within 0.34 dB of its share. The reset step of 0x100 left the
+PAPR between 6.8 and 7.3 dB at frames of 1,024 to 8,192 slots, and frames of
+1,024 slots can leave a carrier more than 1 dB from its share.
+
 5.6 Update timing
 -----------------
 
@@ -581,8 +595,12 @@ boundary (section 3). It is accepted only while ``ADAPT_EN`` is clear, the
 engine is idle and the idle bank's host-loaded flag is set. Otherwise it
 returns ``pslverr`` and changes nothing. The flag of a bank is cleared by
 reset and by every engine write to that bank, so that a swap never installs a
-candidate the engine wrote or half wrote. An accepted swap sets
-``SWAP_DONE``. Coefficients of either bank can be read at any time.
+candidate the engine wrote or half wrote. An accepted swap changes
+``STATE.COEF_ACTIVE`` and ``COEF_COMMIT`` and sets ``SWAP_DONE`` at the edge
+where it acts. The bank it takes out of use can be written from then on, and
+every slot before the swap's slot ``S`` (section 3) still uses the values
+that bank held at the swap. Coefficients of either bank can be read at any
+time.
 
 7. Adaptation
 =============
@@ -652,8 +670,10 @@ repeat until the delay settles.
    signed Q8.8.
 #. Interpolation. With ``i0 = floor(d)`` and ``mu = d - i0``, a cubic
    Lagrange (Farrow) interpolator gives
-   ``y[n] = 4 * sum over k = -1..2 of h_k(mu) * f[n+40+i0+k]`` for every ``n``,
-   rounded and saturated to 16 bits, with
+   ``y[n] = sat16((sum over k = -1..2 of H_k * f[n+40+i0+k] + 2048) >>> 12)``
+   for every ``n``, per component and computed exactly. The taps ``H_k``
+   are the Lagrange weights in Q2.14, ``16384 * h_k(mu)`` rounded to the
+   nearest integer (ties to even), with
    ``h_-1 = -mu(mu-1)(mu-2)/6``, ``h_0 = (mu+1)(mu-1)(mu-2)/2``,
    ``h_1 = -(mu+1)mu(mu-2)/2``, ``h_2 = (mu+1)mu(mu-1)/6``. The same pass
    forms the fit sums listed below over the processing range, as exact
@@ -837,7 +857,10 @@ iteration decides how that iteration ends.
 The engine state reads in ``STATE.ENGINE`` as 0 idle, 1 waiting for a
 capture slot, 2 capturing, 3 aligning, 4 building the Gram matrix, 5 solving,
 6 writing the candidate, 7 reference capture, 8 evaluation capture and 9
-judging.
+judging. A capture of frame start ``F`` moves the state from 1 to 2, 7 or 8
+at edge ``F + 400``, as ``u[0]`` enters the actuator (section 7.1). A Gram
+capture moves on to 3 in the cycle after its last raw feedback sample is
+recorded, and a reference or evaluation capture shows 7 or 8 until it ends.
 
 A rejected capture counts by reason and sets ``CAP_REJECT``. A rejected Gram
 or reference capture is retried at the next permitted frame start, and a
@@ -949,8 +972,11 @@ Addr     Name          Access  Reset         Fields
                                              capture, signed Q8.8
 =======  ============  ======  ============  =========================================
 
-``STATE.UPDATE_PEND`` is set from the decision of a weight update until the
-frame start that applies it, or until a commit discards it.
+``STATE.SYNTH_BUSY`` is set while the pulse synthesis of a commit or an
+update runs (weights, drain of the idle bank and pulse write), and while a
+commit waits for one to end. A commit sets it at the edge where its ``CMD``
+write completes. ``STATE.UPDATE_PEND`` is set from the decision of a weight
+update until the frame start that applies it, or until a commit discards it.
 ``FRAME_LOG2`` and ``WINDOW`` are stored clamped to their ranges, so a read
 returns the value in use. Every other field reads back as written, and the
 floor of ``LAMBDA`` is applied where the value is used. ``CFR_EFF`` bit 20
@@ -1019,8 +1045,8 @@ Offset   Name          Access  Reset   Fields
 
 Coefficient ``a[k][m]`` of bank ``b`` is at ``0x400 + 0x200*b +
 4*(8*(k-1) + m)``, with I in [15:0] and Q in [31:16]. Entries with
-``k > DPD_ORDER`` or ``m >= DPD_MEMORY`` are unmapped. Reads are always
-allowed. Writes follow section 6.4.
+``k > DPD_ORDER`` or ``m >= DPD_MEMORY`` are unmapped. The window is
+read-write (RW). Reads are always allowed, and writes follow section 6.4.
 
 8.5 Capture window
 ------------------
@@ -1042,9 +1068,9 @@ section 2.5, and a refused read leaves the index unchanged.
 
 The solved step ``delta[p]`` of the last Newton step is at
 ``0x900 + 8*p`` (real part) and ``0x904 + 8*p`` (imaginary part), binary32,
-for ``p = 0 .. K*M-1``. A read returns ``pslverr`` when the engine is not
-idle in its first access cycle.
-Other addresses from 0x900 to 0xAFC are unmapped.
+for ``p = 0 .. K*M-1``. The window is read-only (RO), so a write returns
+``pslverr``. A read returns ``pslverr`` when the engine is not idle in its
+first access cycle. Other addresses from 0x900 to 0xAFC are unmapped.
 
 9. Requests that meet
 =====================
