@@ -58,10 +58,24 @@ export PLACE_DENSITY       ?= 0.60
 # logic has edge, so pins take every track.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
-# Recovery and removal checks stay off until the reset nets are buffered in
-# placement, because an unbuffered reset would otherwise steer the early
-# repairs.
+# Recovery and removal checks are off in the floorplan, because its repairs
+# run before the reset nets are buffered, and on in every stage from global
+# placement to the final report. The floorplan's setting is written into its
+# SDC and read back by every later stage, so each of them turns the checks on
+# again once it has read its SDC.
 export PRE_FLOORPLAN_TCL   = $(SYN_DIR)pre_place.tcl
+
+RESET_CHECKS_TCL                        = $(SYN_DIR)reset_checks.tcl
+export PRE_GLOBAL_PLACE_TCL             = $(RESET_CHECKS_TCL)
+export PRE_RESIZE_TCL                   = $(RESET_CHECKS_TCL)
+export PRE_DETAIL_PLACE_TCL             = $(RESET_CHECKS_TCL)
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(RESET_CHECKS_TCL)
+export PRE_CTS_TCL                      = $(RESET_CHECKS_TCL)
+export PRE_GLOBAL_ROUTE_TCL             = $(RESET_CHECKS_TCL)
+export PRE_DETAIL_ROUTE_TCL             = $(RESET_CHECKS_TCL)
+export PRE_FILLCELL_TCL                 = $(RESET_CHECKS_TCL)
+export PRE_DENSITY_FILL_TCL             = $(RESET_CHECKS_TCL)
+export PRE_FINAL_REPORT_TCL             = $(RESET_CHECKS_TCL)
 
 # ----------------------------------------------------------------------------
 # Repair and routing

@@ -28,6 +28,7 @@ set_input_delay  -min 50  -clock clk [get_ports $data_inputs]
 set_output_delay -max 600 -clock clk [get_ports $data_outputs]
 set_output_delay -min 50  -clock clk [get_ports $data_outputs]
 
-# The reset is asserted asynchronously and released through the reset
-# synchronizer, so the port itself has no timed path.
+# The chip reset is asserted asynchronously and released through the reset
+# synchronizer, so the pin itself has no timed path. The release from the
+# synchronizer is timed like any register output.
 set_false_path -from [get_ports rst_n]
