@@ -1789,15 +1789,21 @@ Constraint                  Value
 ==========================  ==============================================
 clock ``clk``               2,083 ps (480 MHz), 50 ps uncertainty
 input delay                 600 ps maximum, 50 ps minimum, every input
+                            including ``rst_n``
 output delay                600 ps maximum, 50 ps minimum, every output
-``rst_n``                   false path, released through the reset
-                            synchronizer of the top level
 ==========================  ==============================================
 
-Setup and hold are timed at the WC corner (slow libraries) and at the BC
-corner (fast libraries) with extracted wires. Before placement only data pins
-are timed, because the reset nets leave synthesis unbuffered. After the clock
-tree, hold is repaired with a 15 ps margin and no cap on the number of
+The ``rst_n`` of a unit is the output of the reset synchronizer of the top
+level, which releases it on ``clk``, so the recovery and removal checks of
+every reset flop are timed from its input delays. Only the chip pin
+``rst_n`` is a false path, in the chip SDC.
+
+Setup, hold, recovery and removal are timed at the WC corner (slow
+libraries) and at the BC corner (fast libraries) with extracted wires. The
+floorplan times data pins only, because the reset nets leave synthesis
+unbuffered. Recovery and removal are timed in every stage from global
+placement on, where the flow's repair buffers the reset nets. After the
+clock tree, hold is repaired with a 15 ps margin and no cap on the number of
 buffers, since the 50 ps uncertainty makes nearly every short path miss hold
 at the fast corner.
 
@@ -1812,12 +1818,14 @@ routing                     every net with two or more pins has wires
 router DRC                  no violation in the router's final report
 setup slack, WC and BC      0 ps or more
 hold slack, WC and BC       0 ps or more
+recovery slack, WC and BC   0 ps or more, with a timed path
+removal slack, WC and BC    0 ps or more, with a timed path
 equivalence                 the checker exits 0 on the routed netlist
 ==========================  ==============================================
 
 The report prints, for each unit, the cells (without fill and tap cells),
-the area, the worst setup and hold slack at each corner, the unrouted nets,
-the DRC count, the equivalence result and the run time.
+the area, the worst setup, hold, recovery and removal slack at each corner,
+the unrouted nets, the DRC count, the equivalence result and the run time.
 
 9.3 What is left out
 --------------------
@@ -1836,13 +1844,14 @@ of the synthesized netlist and the start-from-X check are separate targets
 The cells, area, slacks and equivalence result of each unit are given with
 the measured results ("Villarrica-DPD", section 4). One ``make pnr`` call on
 a clean clone of the release RTL (``PNR_PARALLEL=3``, ``JOBS=2``) laid out
-all eight units in 39 minutes, and every item of section 9.2 held for every
-unit. The smallest margins are those of ``vl_fsc``, +28.0 ps of WC setup
-and +6.4 ps of BC hold. An earlier layout of ``vl_fsc`` had missed WC setup
-by 17.0 ps on the path from the frequency words of the register unit through
-the carrier select of the pulse synthesis to its phase accumulators, which
-the synthesis now cuts by taking its carrier set into flops at the start of
-a job (design review, R5-16).
+all eight units in 39 minutes. Every unit met setup and hold, routed with
+no DRC violation and was proved equal to its RTL, but that run timed no
+recovery or removal check. The smallest margins are those of ``vl_fsc``,
++28.0 ps of WC setup and +6.4 ps of BC hold. An earlier layout of
+``vl_fsc`` had missed WC setup by 17.0 ps on the path from the frequency
+words of the register unit through the carrier select of the pulse
+synthesis to its phase accumulators, which the synthesis now cuts by taking
+its carrier set into flops at the start of a job (design review, R5-16).
 
 10. Mutants
 ===========

@@ -13,7 +13,8 @@ PHYSICAL_ONLY = ("Fill cell", "Tap cell")
 AREA_LINE = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
 USAGE_HEAD = re.compile(r"^Cell type report:\s+Count\s+Area$")
 USAGE_ROW = re.compile(r"^  (\S.*?)\s+(\d+)\s+([\d.]+)$")
-SLACK_LINE = re.compile(r"^corner (\w+) (setup|hold) (-?[\d.]+)$")
+CHECKS = ("setup", "hold", "recovery", "removal")
+SLACK_LINE = re.compile(r"^corner (\w+) (setup|hold|recovery|removal) (-?[\d.]+|none)$")
 PATHS_LINE = re.compile(r"^paths (\w+) (max|min)$")
 UNROUTED_LINE = re.compile(r"^unrouted nets (\d+)$")
 END_LINE = "end of corner report"
@@ -22,6 +23,7 @@ END_LINE = "end of corner report"
 PATH_LINES = [
     re.compile(r"^(Startpoint|Endpoint|Path Group|Path Type|Corner): .*$"),
     re.compile(r"^\s+\((rising|falling) edge-triggered .*\)$"),
+    re.compile(r"^\s+\((recovery|removal) check against (rising|falling)-edge clock \S+\)$"),
     re.compile(r"^\s+\(.*clocked by .*\)$"),
     re.compile(r"^Fanout\s+Cap\s+Slew\s+Delay\s+Time\s+Description$"),
     re.compile(r"^-+$"),
@@ -60,7 +62,7 @@ def read_corner_report(path):
         match = SLACK_LINE.match(line)
         if match:
             corner, kind, value = match.groups()
-            figures["slack"][(corner, kind)] = float(value)
+            figures["slack"][(corner, kind)] = None if value == "none" else float(value)
             section = "slack"
             continue
         match = PATHS_LINE.match(line)
@@ -92,7 +94,7 @@ def read_corner_report(path):
     if "Total" not in figures["usage"]:
         raise ReportError(f"{path}: cell usage has no total")
     for corner in CORNERS:
-        for kind in ("setup", "hold"):
+        for kind in CHECKS:
             if (corner, kind) not in figures["slack"]:
                 raise ReportError(f"{path}: no {kind} slack at {corner}")
         for delay in ("max", "min"):
@@ -130,6 +132,10 @@ def read_run(path):
     return run
 
 
+def slack_cell(value):
+    return "none" if value is None else f"{value:.1f}"
+
+
 def check_unit(folder):
     run = read_run(folder / "run.txt")
     variant = f"{run['unit']}_{run['size'].split()[0]}"
@@ -142,7 +148,9 @@ def check_unit(folder):
     slack = figures["slack"]
     faults = []
     for (corner, kind), value in sorted(slack.items()):
-        if value < 0:
+        if value is None:
+            faults.append(f"no timed {kind} path at {corner}")
+        elif value < 0:
             faults.append(f"{kind} slack {value} ps at {corner}")
     if figures["unrouted"]:
         faults.append(f"{figures['unrouted']} unrouted nets")
@@ -156,10 +164,7 @@ def check_unit(folder):
         run["size"],
         str(cells),
         f"{figures['area']:.0f}",
-        f"{slack[('WC', 'setup')]:.1f}",
-        f"{slack[('WC', 'hold')]:.1f}",
-        f"{slack[('BC', 'setup')]:.1f}",
-        f"{slack[('BC', 'hold')]:.1f}",
+        *(slack_cell(slack[(corner, kind)]) for corner in CORNERS for kind in CHECKS),
         str(figures["unrouted"]),
         str(drc),
         "pass" if run["equivalence_exit"] == "0" else "FAIL",
@@ -173,8 +178,9 @@ def main():
     parser.add_argument("folders", nargs="+", type=Path)
     folders = parser.parse_args().folders
 
-    header = ["unit", "size", "cells", "area um2", "WC setup", "WC hold",
-              "BC setup", "BC hold", "unrouted", "DRC", "equivalence", "minutes"]
+    header = ["unit", "size", "cells", "area um2",
+              *(f"{corner} {kind}" for corner in CORNERS for kind in CHECKS),
+              "unrouted", "DRC", "equivalence", "minutes"]
     rows = [header]
     failed = []
     passed = 0

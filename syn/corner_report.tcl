@@ -12,13 +12,38 @@ puts "corner report to $corner_file"
 report_design_area > $corner_file
 report_cell_usage >> $corner_file
 
-# Slack per corner
+# Slack per corner and check
+# The worst path of each group is sorted by its check, so that the reset
+# checks are reported apart from the data checks. A check with no timed path
+# is reported as none.
+if { !$::sta_recovery_removal_checks_enabled } {
+  error "recovery and removal checks are off"
+}
+
+proc worst_check_slack { corner delay reset } {
+  set worst none
+  foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] {
+    set is_reset [expr { [$path check_role] in {recovery removal} }]
+    if { $is_reset != $reset } {
+      continue
+    }
+    set slack [get_property $path slack]
+    if { $worst eq "none" || $slack < $worst } {
+      set worst $slack
+    }
+  }
+  if { $worst ne "none" } {
+    set worst [format %.1f $worst]
+  }
+  return $worst
+}
+
 foreach corner $::env(CORNERS) {
-  set setup [format %.1f [worst_slack -max -corner $corner]]
-  set hold  [format %.1f [worst_slack -min -corner $corner]]
   set handle [open $corner_file a]
-  puts $handle "corner $corner setup $setup"
-  puts $handle "corner $corner hold $hold"
+  puts $handle "corner $corner setup [worst_check_slack $corner max 0]"
+  puts $handle "corner $corner hold [worst_check_slack $corner min 0]"
+  puts $handle "corner $corner recovery [worst_check_slack $corner max 1]"
+  puts $handle "corner $corner removal [worst_check_slack $corner min 1]"
   close $handle
 }
 
