@@ -1800,12 +1800,13 @@ every reset flop are timed from its input delays. Only the chip pin
 
 Setup, hold, recovery and removal are timed at the WC corner (slow
 libraries) and at the BC corner (fast libraries) with extracted wires. The
-floorplan times data pins only, because the reset nets leave synthesis
-unbuffered. Recovery and removal are timed in every stage from global
-placement on, where the flow's repair buffers the reset nets. After the
-clock tree, hold is repaired with a 15 ps margin and no cap on the number of
-buffers, since the 50 ps uncertainty makes nearly every short path miss hold
-at the fast corner.
+floorplan and global placement time data pins only, because the reset nets
+leave synthesis unbuffered and get their buffer trees in global placement.
+Recovery and removal are timed and repaired in every stage from the repair
+after global placement to the final report. After the clock tree, hold is
+repaired with a 15 ps margin and no cap on the number of buffers, since the
+50 ps uncertainty makes nearly every short path miss hold at the fast
+corner.
 
 A unit passes when every item below holds. ``scripts/pnr_report.py`` reads
 the layout reports and fails on a missing report or section, a line it does

@@ -58,15 +58,16 @@ export PLACE_DENSITY       ?= 0.60
 # logic has edge, so pins take every track.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
-# Recovery and removal checks are off in the floorplan, because its repairs
-# run before the reset nets are buffered, and on in every stage from global
-# placement to the final report. The floorplan's setting is written into its
-# SDC and read back by every later stage, so each of them turns the checks on
-# again once it has read its SDC.
+# Recovery and removal checks are off until global placement has built the
+# reset trees, because the floorplan's repairs and the timing-driven
+# placement would otherwise be steered by reset nets on a single driver.
+# They are on in every stage from the repair after global placement to the
+# final report. The floorplan's setting is written into its SDC and read
+# back by every later stage, so each of them turns the checks on again once
+# it has read its SDC.
 export PRE_FLOORPLAN_TCL   = $(SYN_DIR)pre_place.tcl
 
 RESET_CHECKS_TCL                        = $(SYN_DIR)reset_checks.tcl
-export PRE_GLOBAL_PLACE_TCL             = $(RESET_CHECKS_TCL)
 export PRE_RESIZE_TCL                   = $(RESET_CHECKS_TCL)
 export PRE_DETAIL_PLACE_TCL             = $(RESET_CHECKS_TCL)
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(RESET_CHECKS_TCL)
