@@ -327,6 +327,7 @@ module vl_fsc_chk #(
   logic [15:0] chk_thresh_prev;
   logic [15:0] chk_thr_max_prev;
   logic        chk_limit_change;
+  logic        chk_raise_in_force;
 
   always_comb begin
     chk_weight_sum = 0;
@@ -349,6 +350,13 @@ module vl_fsc_chk #(
   assign chk_limit_change = (reg_threshold != chk_thresh_prev) ||
       (reg_fsc_thr[31:16] != chk_thr_max_prev);
 
+  // A raise decided under a CFR hold is judged on the threshold of the held
+  // context, which can predate THRESH, so the bound is taken up again only
+  // from a raise whose T is the unsaturated THRESH + O and whose THR_MAX is
+  // the one in the register.
+  assign chk_raise_in_force = (32'(reg_threshold) + 32'(fsc_offset) == 32'(fsc_upd_thresh)) &&
+      (chk_dec_max == reg_fsc_thr[31:16]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chk_since_swap     <= VL_DRAIN_CYC;
@@ -370,7 +378,8 @@ module vl_fsc_chk #(
         chk_limit_known  <= 1'b0;
       end else begin
         if (chk_since_change < 4 * VL_FSC_DECIDE) chk_since_change <= chk_since_change + 1;
-        if (fsc_thr_raised && chk_since_change > VL_FSC_DECIDE + 4) chk_limit_known <= 1'b1;
+        if (fsc_thr_raised && chk_raise_in_force && chk_since_change > VL_FSC_DECIDE + 4)
+          chk_limit_known <= 1'b1;
       end
     end
   end
