@@ -1001,6 +1001,22 @@ Test                  Stimulus and checks
                       rule ``T = min(0xFFFF, THRESH + O)`` from section 5.5 of the interface
                       specification, and the check judges every read and the decisions under
                       the lowered ``THR_MAX``.
+``fsc_offset_hold``   The four carriers of the adaptation tests with budgets of 0x0040, frames
+                      of 1,024, ``THRESH`` 0x1800, ``THR_STEP`` 0x1000 and ``THR_MAX`` 0x7FFF,
+                      on a build with ``CAP_DEPTH`` 1024. ``FSC_EN`` is cleared once the first
+                      raise has applied ``O`` = 0x1000, and one iteration runs with
+                      ``CAPTURE_INTERVAL`` 16. ``THRESH`` is written to 0x7000 in the first
+                      frame of the reference capture, and ``FSC_EN`` is set for one frame start
+                      ``F'`` inside the evaluation capture, chosen from the length of the
+                      reference capture so that the decision at ``F' + 2048`` comes after the
+                      hold. The frame before ``F'`` must be used and raise the threshold on the
+                      held ``THRESH`` of 0x1800, which puts ``THRESH + O`` above ``THR_MAX``.
+                      ``CFR_EFF`` must keep 0x2800 through the hold, read ``THRESH + O`` from
+                      the first frame start after it and ``THRESH + O + THR_STEP`` from
+                      ``F' + 4096``, with ``THRESH`` as read back and the rule of section 5.5
+                      of the interface specification. The test fails, naming what is missing,
+                      when ``F'`` is not held, the hold has not ended by the decision edge or
+                      no raise is decided.
 ``fsc_build``         Short run with as many carriers as the build has, on a build of every
                       count from 1 to 8 carriers (``fsc_car1`` to ``fsc_car8``).
 ``fsc_papr``          The CFR targets on the standard layout: eight carriers of classes 1 and 2,

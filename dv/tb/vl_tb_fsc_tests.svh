@@ -1640,6 +1640,214 @@
   endtask
 
   // ==========================================================================
+  // fsc_offset_hold: THRESH written while an evaluation pair holds the CFR state
+  // ==========================================================================
+  // Budgets of 0.1 % make every used frame raise the threshold. FSC_EN is
+  // cleared once the first raise has applied an offset O, and one iteration
+  // of the adaptation loop is started. In the first held frame THRESH is
+  // written to 0x7000, so that THRESH + O lies above THR_MAX. FSC_EN is set
+  // again for one frame start F', chosen from the length of the reference
+  // capture so that F' is held and the decision at F' + 2048 comes after the
+  // hold. That decision must raise on the held threshold, and CFR_EFF must
+  // read THRESH + O from the first frame start after the hold and
+  // THRESH + O + THR_STEP from the one that applies the raise.
+  localparam int HOLD_SLOTS      = 100000;
+  localparam int HOLD_THRESH     = 32'h1800;
+  localparam int HOLD_WINDOW     = 4;
+  localparam int HOLD_STEP       = 32'h1000;
+  localparam int HOLD_MAX        = 32'h7FFF;
+  localparam int HOLD_THRESH_NEW = 32'h7000;
+  localparam int HOLD_BUDGET     = 32'h0040;
+  localparam int HOLD_INTERVAL   = 16;         // CAPTURE_INTERVAL, two stimulus periods
+  localparam int HOLD_ENTRY_LEAD = 200;        // a capture state shows from about F + 401
+  localparam int HOLD_SETTLE     = 16;         // edges after a frame start before a read
+  localparam int HOLD_RAISED_LAG = 8;          // decision edge to THR_RAISED, with the read
+
+  // The frame start of a capture whose state was first seen at edge entry
+  function int hold_capture_frame(int entry);
+    return ((entry - HOLD_ENTRY_LEAD) / fsc_frame_length) * fsc_frame_length;
+  endfunction
+
+  // Reads CFR_EFF between two frame starts, settled after the first of them
+  task hold_read_eff(int from, string what, output bit [31:0] eff);
+    run_until(from);
+    reg_read(REG_CFR_EFF, eff);
+    if ((from - 3) / fsc_frame_length != master.done_edge / fsc_frame_length)
+      tb_error($sformatf("%s: CFR_EFF read from edge %0d to %0d, across a frame start", what, from,
+                         master.done_edge));
+  endtask
+
+  task hold_expect_eff(int from, int thresh, int offset, bit bank, string what);
+    bit [31:0] eff;
+    int        expected = thresh + offset;
+    if (expected > 32'hFFFF) expected = 32'hFFFF;
+    hold_read_eff(from, what, eff);
+    tb_note($sformatf("%s: CFR_EFF %08x at edge %0d, THRESH %04x, offset %04x", what, eff,
+                      master.done_edge, thresh, offset));
+    if (int'(eff[15:0]) != expected || eff[19:16] != 4'(HOLD_WINDOW) || !eff[EFF_ACTIVE] ||
+        eff[EFF_BANK] != bank)
+      tb_error($sformatf("%s: CFR_EFF %08x, expected threshold %04x window %0d bank %0d active",
+                         what, eff, expected, HOLD_WINDOW, bank));
+  endtask
+
+  task test_fsc_offset_hold();
+    int        carriers;
+    int        commit_frame;
+    int        offset;
+    int        reference_frame;
+    int        reference_length;
+    int        evaluation_frame;
+    int        held_start;
+    int        decision;
+    int        enable_edge;
+    int        thresh_edge;
+    int        held_seen = -1;
+    int        hold_left = -1;
+    int        pending_edge = -1;
+    int        last_held = -1;
+    int        after_frame;
+    int        apply_frame;
+    bit        bank;
+    bit [31:0] eff;
+    bit [31:0] cfg;
+    bit [31:0] status;
+    string     missing = "";
+
+    adapt_setup(HOLD_SLOTS, 4 * HOLD_SLOTS);
+    fsc_configure(FRAME_LOG2_MIN, HOLD_THRESH, HOLD_WINDOW, FSC_STEP, HOLD_STEP, HOLD_MAX);
+    reg_write(REG_ADP_SCHED, {8'h0, 8'h04, 8'h02, 8'(HOLD_INTERVAL)});
+    carriers = (num_carriers < modulator.carriers.size()) ? num_carriers :
+               modulator.carriers.size();
+    for (int c = 0; c < carriers; c++) begin
+      vl_carrier copy = new(modulator.carriers[c].mhz, modulator.carriers[c].pulse_class,
+                            modulator.carriers[c].qam16, HOLD_BUDGET);
+      write_carrier(c, copy, 1'b1);
+    end
+    commit(commit_frame);
+
+    // first raise, then the controller off
+    do begin
+      run_slots(FSC_POLL);
+      reg_read(REG_CFR_EFF, eff);
+    end while (eff[15:0] == 16'(HOLD_THRESH) && edge_now() < commit_frame + 8 * fsc_frame_length);
+    reg_write(REG_FSC_CFG, FSC_CFG_RESET & ~(32'h1 << FSC_EN));
+    offset = int'(eff[15:0]) - HOLD_THRESH;
+    bank = eff[EFF_BANK];
+    if (offset <= 0) begin
+      end_test($sformatf("fsc_offset_hold not reached: no raise by edge %0d", edge_now()));
+      return;
+    end
+    if (offset != HOLD_STEP)
+      tb_error($sformatf("threshold in force %04x after the first raise, THRESH %04x THR_STEP %04x",
+                         eff[15:0], HOLD_THRESH, HOLD_STEP));
+    tb_note($sformatf("offset %04x in force, FSC_EN cleared at edge %0d", offset,
+                      master.done_edge));
+
+    // THRESH written in the first held frame
+    watch_cfr = 1'b1;
+    adapt_enable(1'b0);
+    wait_engine(ENGINE_REFERENCE, ITERATION_TIMEOUT, "fsc_offset_hold reference capture");
+    if (finished) return;
+    reference_frame = hold_capture_frame(engine_entry_edge);
+    cfr_cfg = {12'h0, 4'(HOLD_WINDOW), 16'(HOLD_THRESH_NEW)};
+    reg_write(REG_CFR_CFG, cfr_cfg);
+    thresh_edge = master.done_edge;
+    reg_write(REG_STATUS, 32'h1 << ST_THR_RAISED);
+    if (thresh_edge >= reference_frame + fsc_frame_length - 1)
+      tb_error($sformatf("THRESH write completed at edge %0d, after the first held frame start %0d",
+                         thresh_edge, reference_frame + fsc_frame_length));
+    hold_expect_eff(reference_frame + fsc_frame_length + HOLD_SETTLE, HOLD_THRESH, offset, bank,
+                    "first frame start after the THRESH write");
+    reg_check(REG_CFR_CFG, cfr_cfg, '1, "CFR_CFG after the THRESH write");
+
+    // F' from the length of the reference capture
+    wait_engine_left(ENGINE_REFERENCE, ITERATION_TIMEOUT, "fsc_offset_hold reference capture");
+    reference_length = engine_entry_edge - reference_frame;
+    wait_engine(ENGINE_EVALUATE, ITERATION_TIMEOUT, "fsc_offset_hold evaluation capture");
+    if (finished) return;
+    evaluation_frame = hold_capture_frame(engine_entry_edge);
+    held_start = ((evaluation_frame + reference_length - fsc_frame_length / 2) /
+                  fsc_frame_length) * fsc_frame_length;
+    decision = held_start + FSC_DECIDE;
+    tb_note($sformatf({"reference capture from frame start %0d for %0d edges, evaluation capture ",
+                       "from %0d, FSC_EN for frame start %0d"}, reference_frame, reference_length,
+                      evaluation_frame, held_start));
+
+    // FSC_EN set for F' alone
+    if (held_start - fsc_frame_length <= edge_now()) begin
+      tb_error($sformatf("fsc_offset_hold not reached: F' %0d chosen at edge %0d, too late",
+                         held_start, edge_now()));
+      return;
+    end
+    poll_for(held_start - fsc_frame_length + HOLD_SETTLE - edge_now());
+    reg_read(REG_STATE, status);
+    if (status[STATE_UPDATE_PEND]) tb_error("UPDATE_PEND set before FSC_EN is set in the hold");
+    reg_write(REG_FSC_CFG, FSC_CFG_RESET);
+    enable_edge = master.done_edge;
+    if (enable_edge >= held_start - 1)
+      tb_error($sformatf("FSC_EN write completed at edge %0d, not before F' %0d", enable_edge,
+                         held_start));
+    poll_for(held_start + HOLD_SETTLE - edge_now());
+    reg_write(REG_FSC_CFG, FSC_CFG_RESET & ~(32'h1 << FSC_EN));
+    hold_expect_eff(held_start + HOLD_SETTLE + 40, HOLD_THRESH, offset, bank,
+                    "held frame start F'");
+    poll_state();
+    if (engine == ENGINE_EVALUATE) held_seen = master.done_edge;
+
+    // the decision, after the hold
+    while (edge_now() < decision + HOLD_RAISED_LAG + 2 * STATE_POLL && !finished) begin
+      run_slots(STATE_POLL);
+      poll_state();
+      if (engine == ENGINE_EVALUATE || engine == ENGINE_REFERENCE) last_held = master.done_edge;
+      else if (hold_left < 0) begin
+        hold_left = master.done_edge;
+        tb_note($sformatf({"fsc_offset_hold set up: THRESH %04x written at edge %0d in the hold ",
+                           "from frame start %0d, FSC_EN set at edge %0d for F' %0d, hold left ",
+                           "by edge %0d, decision due at edge %0d on THRESH %04x + O %04x"},
+                          HOLD_THRESH_NEW, thresh_edge, reference_frame, enable_edge, held_start,
+                          hold_left, decision, HOLD_THRESH, offset));
+      end
+      if (state_word[STATE_UPDATE_PEND] && pending_edge < 0) pending_edge = master.done_edge;
+    end
+    reg_read(REG_STATUS, status);
+
+    if (held_seen < 0) missing = "F' not seen inside the evaluation capture";
+    else if (hold_left < 0 || hold_left >= decision)
+      missing = $sformatf("hold not left before the decision edge %0d", decision);
+    else if (pending_edge < 0) missing = $sformatf("no update decided by edge %0d", edge_now());
+    else if (!status[ST_THR_RAISED]) missing = "the decision did not raise the threshold";
+    if (missing != "") begin
+      tb_error({"fsc_offset_hold not reached: ", missing});
+      return;
+    end
+    if (pending_edge < decision)
+      tb_error($sformatf("UPDATE_PEND seen at edge %0d, before the decision edge %0d",
+                         pending_edge, decision));
+    tb_note($sformatf("fsc_offset_hold reached: raise decided at edge %0d, UPDATE_PEND seen at %0d",
+                      decision, pending_edge));
+    cover_hit("raise decided after a hold on the held threshold");
+
+    // THRESH + O after the hold, THRESH + O + THR_STEP from the raise
+    reg_read(REG_CFR_CFG, cfg);
+    after_frame = (edge_now() / fsc_frame_length) * fsc_frame_length;
+    if (after_frame <= last_held) after_frame += fsc_frame_length;
+    hold_expect_eff(after_frame + HOLD_SETTLE, int'(cfg[15:0]), offset, bank, "after the hold");
+    apply_frame = held_start + 2 * FSC_DECIDE;
+    poll_for(apply_frame - 4 * STATE_POLL - edge_now());
+    if (engine == ENGINE_REFERENCE || engine == ENGINE_EVALUATE)
+      tb_error($sformatf("edge %0d: engine %0d holds the CFR state before frame start %0d",
+                         master.done_edge, engine, apply_frame));
+    hold_expect_eff(apply_frame - 2 * STATE_POLL, int'(cfg[15:0]), offset, bank,
+                    "before the raise applies");
+    hold_expect_eff(apply_frame + HOLD_SETTLE, int'(cfg[15:0]), offset + HOLD_STEP, !bank,
+                    "raise applied");
+    reg_read(REG_STATE, status);
+    if (status[STATE_UPDATE_PEND])
+      tb_error($sformatf("UPDATE_PEND set after frame start %0d", apply_frame));
+    run_until(HOLD_SLOTS);
+  endtask
+
+  // ==========================================================================
   // fsc_build: short fair-share run on any carrier count
   // ==========================================================================
   localparam int BUILD_SLOTS = 100000;

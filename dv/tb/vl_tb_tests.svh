@@ -1620,6 +1620,7 @@ class vl_tests extends vl_env;
       "fsc_discarded": test_fsc_discarded();
       "fsc_zero_weight": test_fsc_zero_weight();
       "fsc_offset_write": test_fsc_offset_write();
+      "fsc_offset_hold": test_fsc_offset_hold();
       "fsc_retune":  test_fsc_retune();
       "fsc_build":   test_fsc_build();
       "fsc_papr":    test_fsc_papr();
