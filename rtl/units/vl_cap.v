@@ -113,7 +113,7 @@ module vl_cap #(
   localparam [CAP_STATE_W-1:0] CAP_FARROW = 4'd8;
   localparam [CAP_STATE_W-1:0] CAP_STEP = 4'd9;
   localparam [CAP_STATE_W-1:0] CAP_GAIN = 4'd10;
-  localparam [CAP_STATE_W-1:0] CAP_ERROR = 4'd11;
+  localparam [CAP_STATE_W-1:0] CAP_FINAL = 4'd11;
   localparam [CAP_STATE_W-1:0] CAP_POWER = 4'd12;
   localparam [CAP_STATE_W-1:0] CAP_FINISH = 4'd13;
 
@@ -126,13 +126,14 @@ module vl_cap #(
   reg         [    CAP_GAIN_W-1:0] cap_gain_min;
   reg         [    CAP_GAIN_W-1:0] cap_gain_max;
 
-  // unit starts, one cycle each
+  // unit starts, one cycle each, the final pass on cap_err_go
   reg                              cap_corr_go;
   reg                              cap_div_go;
   reg                              cap_calc_go;
   reg         [               2:0] cap_calc_prog;
   reg                              cap_farrow_go;
   reg                              cap_err_go;
+  wire                             cap_pass_go;
 
   // alignment
   reg signed  [       CAP_MAG_W:0] cap_mag_diff;
@@ -150,7 +151,6 @@ module vl_cap #(
   wire                             cap_in_record;
   wire                             cap_in_corr;
   wire                             cap_in_farrow;
-  wire                             cap_in_error;
 
   wire                             corr_done;
   wire        [     CAP_LAG_W-1:0] corr_lag;
@@ -278,13 +278,14 @@ module vl_cap #(
             cap_state        <= CAP_FINISH;
             cap_final_reason <= CAP_REJ_GAIN;
           end else if (calc_done) begin
-            cap_state  <= CAP_ERROR;
+            cap_state  <= CAP_FINAL;
             cap_err_go <= 1'b1;
           end
         end
 
-        // error power
-        CAP_ERROR: begin
+        // err_done trails farrow_done, because the error sum completes
+        // after the last y write
+        CAP_FINAL: begin
           if (err_done) begin
             cap_state     <= CAP_POWER;
             cap_calc_go   <= 1'b1;
@@ -448,11 +449,6 @@ module vl_cap #(
   wire [    VL_FP_W-1:0] calc_energy_fp;
   wire [    VL_FP_W-1:0] calc_power_fp;
 
-  wire                   err_u_rd_en;
-  wire [     CAP_AW-1:0] err_u_rd_addr;
-  wire                   err_y_rd_en;
-  wire [     CAP_AW-1:0] err_y_rd_addr;
-
   wire [   CAP_IQ_W-1:0] cap_u_rdata;
   wire [  CAP_RAW_W-1:0] cap_f_rdata;
   wire [   CAP_IQ_W-1:0] cap_y_rdata;
@@ -530,7 +526,7 @@ module vl_cap #(
   ) u_farrow (
       .clk             (clk),
       .rst_n           (rst_n),
-      .farrow_start    (cap_farrow_go),
+      .farrow_start    (cap_pass_go),
       .farrow_f_first  (cap_f_first),
       .farrow_taps     (calc_taps),
       .farrow_u_rd_en  (farrow_u_rd_en),
@@ -560,22 +556,23 @@ module vl_cap #(
       .farrow_gy_im    (farrow_gy_im)
   );
 
+  // The final pass is one interpolation pass, and the error unit takes
+  // each y as it is written together with the u data that the interpolator
+  // reads, so the pass costs no extra memory cycles.
   vl_cap_err #(
       .CAP_DEPTH(CAP_DEPTH)
   ) u_err (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .err_start    (cap_err_go),
-      .err_gi_re    (calc_gi_re),
-      .err_gi_im    (calc_gi_im),
-      .err_u_rd_en  (err_u_rd_en),
-      .err_u_rd_addr(err_u_rd_addr),
-      .err_u_data   (cap_u_rdata),
-      .err_y_rd_en  (err_y_rd_en),
-      .err_y_rd_addr(err_y_rd_addr),
-      .err_y_data   (cap_y_rdata),
-      .err_done     (err_done),
-      .err_sum      (err_sum)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .err_start  (cap_err_go),
+      .err_gi_re  (calc_gi_re),
+      .err_gi_im  (calc_gi_im),
+      .err_y_valid(farrow_y_wr_en),
+      .err_y_index(farrow_y_wr_addr),
+      .err_y_data (farrow_y_wr_data),
+      .err_u_data (cap_u_rdata),
+      .err_done   (err_done),
+      .err_sum    (err_sum)
   );
 
   // ===========================================================================
@@ -585,8 +582,8 @@ module vl_cap #(
   assign cap_in_idle   = (cap_state == CAP_IDLE);
   assign cap_in_record = (cap_state == CAP_RECORD);
   assign cap_in_corr   = (cap_state == CAP_CORR);
-  assign cap_in_farrow = (cap_state == CAP_FARROW);
-  assign cap_in_error  = (cap_state == CAP_ERROR);
+  assign cap_in_farrow = (cap_state == CAP_FARROW) || (cap_state == CAP_FINAL);
+  assign cap_pass_go   = cap_farrow_go || cap_err_go;
 
   vl_cap_rec #(
       .CAP_DEPTH(CAP_DEPTH)
@@ -606,7 +603,6 @@ module vl_cap #(
       .rec_record      (cap_in_record),
       .rec_corr        (cap_in_corr),
       .rec_farrow      (cap_in_farrow),
-      .rec_error       (cap_in_error),
       .rec_busy        (cap_busy),
       .rec_u_write     (cap_u_write),
       .rec_f_write     (cap_f_write),
@@ -623,10 +619,6 @@ module vl_cap #(
       .farrow_y_wr_en  (farrow_y_wr_en),
       .farrow_y_wr_addr(farrow_y_wr_addr),
       .farrow_y_wr_data(farrow_y_wr_data),
-      .err_u_rd_en     (err_u_rd_en),
-      .err_u_rd_addr   (err_u_rd_addr),
-      .err_y_rd_en     (err_y_rd_en),
-      .err_y_rd_addr   (err_y_rd_addr),
       .rec_u_data      (cap_u_rdata),
       .rec_f_data      (cap_f_rdata),
       .rec_y_data      (cap_y_rdata),

@@ -11,13 +11,11 @@ module vl_cap_err #(
     input wire [15:0] err_gi_re,
     input wire [15:0] err_gi_im,
 
-    // capture memory reads, data one cycle later
-    output wire        err_u_rd_en,
-    output wire [13:0] err_u_rd_addr,
-    input  wire [31:0] err_u_data,
-    output wire        err_y_rd_en,
-    output wire [13:0] err_y_rd_addr,
-    input  wire [31:0] err_y_data,
+    // interpolator writes and u memory read data of the same pass
+    input wire        err_y_valid,
+    input wire [13:0] err_y_index,
+    input wire [31:0] err_y_data,
+    input wire [31:0] err_u_data,
 
     // sum |e|^2, held from err_done
     output reg         err_done,
@@ -31,18 +29,20 @@ module vl_cap_err #(
   // ===========================================================================
   localparam integer ERR_AW = VL_CAP_AW;
   localparam integer ERR_IQ_W = 2 * VL_SAMPLE_W;
-  localparam integer ERR_DRAIN = 10;
 
-  // u runs one index ahead of y, so u[n] arrives one cycle after y[n] is
-  // requested and the two meet in stage 2.
-  localparam integer ERR_U_FIRST_INT = VL_CAP_HIST - 1;
-  localparam integer ERR_LAST_STEP_INT = CAP_DEPTH + 1;
+  // err_done rises as the sum completes, two cycles after its last enable
+  localparam integer ERR_DRAIN = 7;
 
-  localparam [ERR_AW-1:0] ERR_U_FIRST = ERR_U_FIRST_INT[ERR_AW-1:0];
-  localparam [ERR_AW-1:0] ERR_Y_FIRST = VL_CAP_HIST[ERR_AW-1:0];
-  localparam [ERR_AW-1:0] ERR_FIRST_Y_STEP = 2;
-  localparam [ERR_AW-1:0] ERR_LAST_U_STEP = CAP_DEPTH[ERR_AW-1:0];
-  localparam [ERR_AW-1:0] ERR_LAST_STEP = ERR_LAST_STEP_INT[ERR_AW-1:0];
+  // The interpolator reads u[n] six cycles before it writes y[n], and the
+  // error meets u in stage 4, so u is delayed by ten cycles in all.
+  localparam integer ERR_U_LEAD = 6;
+  localparam integer ERR_U_MEET = 4;
+  localparam integer ERR_U_DELAY = ERR_U_LEAD + ERR_U_MEET;
+
+  localparam integer ERR_LAST_INT = CAP_DEPTH + VL_CAP_HIST - 1;
+
+  localparam [ERR_AW-1:0] ERR_FIRST = VL_CAP_HIST[ERR_AW-1:0];
+  localparam [ERR_AW-1:0] ERR_LAST = ERR_LAST_INT[ERR_AW-1:0];
   localparam [ERR_AW-1:0] ERR_DRAIN_END = ERR_DRAIN[ERR_AW-1:0];
 
   localparam integer ERR_PROD_W = 2 * VL_SAMPLE_W;
@@ -74,6 +74,8 @@ module vl_cap_err #(
   // ===========================================================================
   // Sequence
   // ===========================================================================
+  // A start arms the unit for the pass that starts with it. Samples before
+  // the processing range are written but not summed.
   localparam integer ERR_STATE_W = 2;
   localparam [ERR_STATE_W-1:0] ERR_IDLE = 2'd0;
   localparam [ERR_STATE_W-1:0] ERR_RUN = 2'd1;
@@ -81,36 +83,28 @@ module vl_cap_err #(
 
   reg  [ERR_STATE_W-1:0] err_state;
   reg  [     ERR_AW-1:0] err_cnt;
-  reg  [     ERR_AW-1:0] err_u_addr;
-  reg  [     ERR_AW-1:0] err_y_addr;
   wire                   err_clear;
+  wire                   err_ev_s0;
+  wire                   err_last_s0;
 
-  assign err_clear = (err_state == ERR_IDLE) && err_start;
+  assign err_clear   = (err_state == ERR_IDLE) && err_start;
+  assign err_ev_s0   = (err_state == ERR_RUN) && err_y_valid && (err_y_index >= ERR_FIRST);
+  assign err_last_s0 = err_ev_s0 && (err_y_index == ERR_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_state  <= ERR_IDLE;
-      err_cnt    <= {ERR_AW{1'b0}};
-      err_u_addr <= {ERR_AW{1'b0}};
-      err_y_addr <= {ERR_AW{1'b0}};
-      err_done   <= 1'b0;
+      err_state <= ERR_IDLE;
+      err_cnt   <= {ERR_AW{1'b0}};
+      err_done  <= 1'b0;
     end else begin
       err_done <= 1'b0;
       case (err_state)
         ERR_IDLE: begin
-          err_cnt    <= {ERR_AW{1'b0}};
-          err_u_addr <= ERR_U_FIRST;
-          err_y_addr <= ERR_Y_FIRST;
+          err_cnt <= {ERR_AW{1'b0}};
           if (err_start) err_state <= ERR_RUN;
         end
         ERR_RUN: begin
-          err_cnt <= err_cnt + 1'b1;
-          if (err_u_rd_en) err_u_addr <= err_u_addr + 1'b1;
-          if (err_y_rd_en) err_y_addr <= err_y_addr + 1'b1;
-          if (err_cnt == ERR_LAST_STEP) begin
-            err_state <= ERR_FLUSH;
-            err_cnt   <= {ERR_AW{1'b0}};
-          end
+          if (err_last_s0) err_state <= ERR_FLUSH;
         end
         ERR_FLUSH: begin
           err_cnt <= err_cnt + 1'b1;
@@ -126,16 +120,9 @@ module vl_cap_err #(
     end
   end
 
-  assign err_u_rd_en   = (err_state == ERR_RUN) && (err_cnt <= ERR_LAST_U_STEP);
-  assign err_u_rd_addr = err_u_addr;
-  assign err_y_rd_en   = (err_state == ERR_RUN) && (err_cnt >= ERR_FIRST_Y_STEP);
-  assign err_y_rd_addr = err_y_addr;
-
   // ===========================================================================
   // Valid line
   // ===========================================================================
-  reg err_step_s0;
-  reg err_ev_s0;
   reg err_ev_s1;
   reg err_ev_s2;
   reg err_ev_s3;
@@ -146,42 +133,37 @@ module vl_cap_err #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_step_s0 <= 1'b0;
-      err_ev_s0   <= 1'b0;
-      err_ev_s1   <= 1'b0;
-      err_ev_s2   <= 1'b0;
-      err_ev_s3   <= 1'b0;
-      err_ev_s4   <= 1'b0;
-      err_ev_s5   <= 1'b0;
-      err_ev_s6   <= 1'b0;
-      err_ev_s7   <= 1'b0;
+      err_ev_s1 <= 1'b0;
+      err_ev_s2 <= 1'b0;
+      err_ev_s3 <= 1'b0;
+      err_ev_s4 <= 1'b0;
+      err_ev_s5 <= 1'b0;
+      err_ev_s6 <= 1'b0;
+      err_ev_s7 <= 1'b0;
     end else begin
-      err_step_s0 <= (err_state == ERR_RUN);
-      err_ev_s0   <= err_y_rd_en;
-      err_ev_s1   <= err_ev_s0;
-      err_ev_s2   <= err_ev_s1;
-      err_ev_s3   <= err_ev_s2;
-      err_ev_s4   <= err_ev_s3;
-      err_ev_s5   <= err_ev_s4;
-      err_ev_s6   <= err_ev_s5;
-      err_ev_s7   <= err_ev_s6;
+      err_ev_s1 <= err_ev_s0;
+      err_ev_s2 <= err_ev_s1;
+      err_ev_s3 <= err_ev_s2;
+      err_ev_s4 <= err_ev_s3;
+      err_ev_s5 <= err_ev_s4;
+      err_ev_s6 <= err_ev_s5;
+      err_ev_s7 <= err_ev_s6;
     end
   end
 
   // ===========================================================================
   // u[n] and y[n]
   // ===========================================================================
-  reg [ERR_IQ_W-1:0] err_u_next_s1;
-  reg [ERR_IQ_W-1:0] err_u_cur_s1;
-  reg [ERR_IQ_W-1:0] err_y_s1;
+  reg  [ERR_U_DELAY*ERR_IQ_W-1:0] err_u_line;
+  reg  [            ERR_IQ_W-1:0] err_y_s1;
+  wire [            ERR_IQ_W-1:0] err_u_s4;
 
   always @(posedge clk) begin
-    if (err_step_s0) begin
-      err_u_next_s1 <= err_u_data;
-      err_u_cur_s1  <= err_u_next_s1;
-    end
-    err_y_s1 <= err_y_data;
+    err_u_line <= {err_u_line[(ERR_U_DELAY-1)*ERR_IQ_W-1:0], err_u_data};
+    err_y_s1   <= err_y_data;
   end
+
+  assign err_u_s4 = err_u_line[ERR_U_DELAY*ERR_IQ_W-1-:ERR_IQ_W];
 
   // ===========================================================================
   // Normalized feedback and error, per component
@@ -231,19 +213,6 @@ module vl_cap_err #(
   always @(posedge clk) begin
     err_yg_re_s4 <= err_yg_re;
     err_yg_im_s4 <= err_yg_im;
-  end
-
-  // ===========================================================================
-  // u alongside
-  // ===========================================================================
-  reg [ERR_IQ_W-1:0] err_u_s2;
-  reg [ERR_IQ_W-1:0] err_u_s3;
-  reg [ERR_IQ_W-1:0] err_u_s4;
-
-  always @(posedge clk) begin
-    err_u_s2 <= err_u_cur_s1;
-    err_u_s3 <= err_u_s2;
-    err_u_s4 <= err_u_s3;
   end
 
   // e = sat16(u - yg)

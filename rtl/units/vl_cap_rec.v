@@ -27,7 +27,6 @@ module vl_cap_rec #(
     input wire rec_record,
     input wire rec_corr,
     input wire rec_farrow,
-    input wire rec_error,
     input wire rec_busy,
 
     // recording
@@ -48,10 +47,6 @@ module vl_cap_rec #(
     input  wire        farrow_y_wr_en,
     input  wire [13:0] farrow_y_wr_addr,
     input  wire [31:0] farrow_y_wr_data,
-    input  wire        err_u_rd_en,
-    input  wire [13:0] err_u_rd_addr,
-    input  wire        err_y_rd_en,
-    input  wire [13:0] err_y_rd_addr,
     output wire [31:0] rec_u_data,
     output wire [27:0] rec_f_data,
     output wire [31:0] rec_y_data,
@@ -316,9 +311,6 @@ module vl_cap_rec #(
     end else if (rec_farrow) begin
       cap_u_en   = farrow_u_rd_en;
       cap_u_addr = farrow_u_rd_addr;
-    end else if (rec_error) begin
-      cap_u_en   = err_u_rd_en;
-      cap_u_addr = err_u_rd_addr;
     end
   end
 
@@ -349,9 +341,6 @@ module vl_cap_rec #(
     end else if (rec_farrow) begin
       cap_y_en = farrow_y_wr_en;
       cap_y_we = farrow_y_wr_en;
-    end else if (rec_error) begin
-      cap_y_en   = err_y_rd_en;
-      cap_y_addr = err_y_rd_addr;
     end
   end
 
