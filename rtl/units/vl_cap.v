@@ -116,6 +116,7 @@ module vl_cap #(
   localparam [CAP_STATE_W-1:0] CAP_FINAL = 4'd11;
   localparam [CAP_STATE_W-1:0] CAP_POWER = 4'd12;
   localparam [CAP_STATE_W-1:0] CAP_FINISH = 4'd13;
+  localparam [CAP_STATE_W-1:0] CAP_RETAP = 4'd14;
 
   reg         [   CAP_STATE_W-1:0] cap_state;
   reg         [    CAP_PASS_W-1:0] cap_pass;
@@ -139,6 +140,8 @@ module vl_cap #(
   reg signed  [       CAP_MAG_W:0] cap_mag_diff;
   reg         [       CAP_MAG_W:0] cap_mag_pair;
   reg signed  [       CAP_D_W-1:0] cap_d;
+  reg signed  [       CAP_D_W-1:0] cap_d_fit;
+  reg signed  [       CAP_D_W-1:0] cap_tau;
 
   // read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
@@ -243,7 +246,7 @@ module vl_cap #(
           end
         end
 
-        // interpolation and delay steps, the last pass keeps its y
+        // fit passes and delay steps
         CAP_TAPS: begin
           if (calc_done) begin
             cap_state     <= CAP_FARROW;
@@ -251,26 +254,31 @@ module vl_cap #(
           end
         end
         CAP_FARROW: begin
-          if (farrow_done && (cap_pass == CAP_PASS_LAST)) begin
-            cap_state     <= CAP_GAIN;
-            cap_calc_go   <= 1'b1;
-            cap_calc_prog <= CAP_PROG_GAIN;
-          end else if (farrow_done) begin
+          if (farrow_done) begin
             cap_state     <= CAP_STEP;
             cap_calc_go   <= 1'b1;
             cap_calc_prog <= CAP_PROG_STEP;
           end
         end
         CAP_STEP: begin
-          if (calc_done && cap_step_small) begin
-            cap_state     <= CAP_GAIN;
+          if (calc_done && (cap_step_small || (cap_pass == CAP_PASS_LAST))) begin
+            cap_state     <= CAP_RETAP;
             cap_calc_go   <= 1'b1;
-            cap_calc_prog <= CAP_PROG_GAIN;
+            cap_calc_prog <= CAP_PROG_TAPS;
           end else if (calc_done) begin
             cap_state     <= CAP_TAPS;
             cap_pass      <= cap_pass + 1'b1;
             cap_calc_go   <= 1'b1;
             cap_calc_prog <= CAP_PROG_TAPS;
+          end
+        end
+
+        // gain and the final pass at the final delay
+        CAP_RETAP: begin
+          if (calc_done) begin
+            cap_state     <= CAP_GAIN;
+            cap_calc_go   <= 1'b1;
+            cap_calc_prog <= CAP_PROG_GAIN;
           end
         end
         CAP_GAIN: begin
@@ -355,11 +363,12 @@ module vl_cap #(
   assign cap_div_num = {{(CAP_SUM_W - CAP_MAG_W - 1) {cap_mag_diff[CAP_MAG_W]}}, cap_mag_diff};
   assign cap_div_den = {{(CAP_SUM_W - CAP_MAG_W - 4) {cap_curve[CAP_MAG_W+2]}}, cap_curve, 1'b0};
 
-  // A step within the stop band ends the search with the current y. A larger
-  // one is clamped to 16 samples, and the new delay is saturated to the lag
-  // range -32 .. 32 so that every interpolator tap stays inside the raw
-  // memory. The three sums are formed side by side, so the saturation only
-  // looks at the top bits of the chosen one.
+  // A step within the stop band gives the final delay and ends the search.
+  // A larger one is clamped to 16 samples and starts another fit pass, but
+  // the fourth fit pass keeps its delay as the final one. The new delay is
+  // saturated to the lag range -32 .. 32 so that every interpolator tap stays
+  // inside the raw memory. The three sums are formed side by side, so the
+  // saturation only looks at the top bits of the chosen one.
   wire signed [CAP_D_W-1:0] cap_d_up;
   wire signed [CAP_D_W-1:0] cap_d_down;
   wire signed [CAP_D_W-1:0] cap_d_free;
@@ -390,8 +399,21 @@ module vl_cap #(
       cap_d <= {CAP_D_W{1'b0}};
     end else if ((cap_state == CAP_DELTA) && div_done) begin
       cap_d <= cap_coarse + {{(CAP_D_W - CAP_QUOT_W) {div_quot[CAP_QUOT_W-1]}}, div_quot};
-    end else if ((cap_state == CAP_STEP) && calc_done && !cap_step_small) begin
+    end else if ((cap_state == CAP_STEP) && calc_done &&
+                 (cap_step_small || (cap_pass != CAP_PASS_LAST))) begin
       cap_d <= cap_d_next;
+    end
+  end
+
+  // Delay of the last fit pass and the final step tau from it, which the
+  // gain program reads long after the last change of d
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_d_fit <= {CAP_D_W{1'b0}};
+      cap_tau   <= {CAP_D_W{1'b0}};
+    end else begin
+      if (cap_farrow_go) cap_d_fit <= cap_d;
+      cap_tau <= cap_d - cap_d_fit;
     end
   end
 
@@ -496,6 +518,7 @@ module vl_cap #(
       .calc_gain_min (cap_gain_min),
       .calc_gain_max (cap_gain_max),
       .calc_mu       (cap_d[CAP_D_FRAC-1:0]),
+      .calc_tau      (cap_tau),
       .calc_energy   (err_sum),
       .calc_dd       (farrow_dd),
       .calc_gg       (farrow_gg),

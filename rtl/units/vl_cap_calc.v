@@ -21,6 +21,7 @@ module vl_cap_calc (
     input wire [ 7:0] calc_gain_min,
     input wire [ 7:0] calc_gain_max,
     input wire [ 7:0] calc_mu,
+    input wire [15:0] calc_tau,
     input wire [47:0] calc_energy,
     input wire [47:0] calc_dd,
     input wire [47:0] calc_gg,
@@ -63,8 +64,8 @@ module vl_cap_calc (
   localparam [CALC_PC_W-1:0] CALC_ENTRY_CORR = 8'd0;
   localparam [CALC_PC_W-1:0] CALC_ENTRY_TAPS = 8'd13;
   localparam [CALC_PC_W-1:0] CALC_ENTRY_GAIN = 8'd34;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_POWER = 8'd59;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_STEP = 8'd62;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_POWER = 8'd67;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_STEP = 8'd70;
 
   // ---------------------------------------------------------------------------
   // Instruction fields: op, a, b, d
@@ -143,6 +144,7 @@ module vl_cap_calc (
   localparam [CALC_SRC_W-1:0] I_DY_IM = 5'd21;
   localparam [CALC_SRC_W-1:0] I_GY_RE = 5'd22;
   localparam [CALC_SRC_W-1:0] I_GY_IM = 5'd23;
+  localparam [CALC_SRC_W-1:0] I_TAU = 5'd24;
 
   // Integer results and flags
   localparam [CALC_DST_W-1:0] D_TAP_M1 = 5'd0;
@@ -229,148 +231,158 @@ module vl_cap_calc (
         8'd32: calc_rom = {OP_TOINT, R6, NONE, D_TAP_2};
         8'd33: calc_rom = {OP_END, NONE, NONE, NONE};
 
-        // gi = Bg * conj(Ag) / |Ag|^2, then |Ag| * 64 against GAIN_MIN and
-        // GAIN_MAX times Bg, squared
+        // A = Ag - tau v2 is the gain product moved to the final delay
         8'd34: calc_rom = {OP_FROM, I_AG_RE, NONE, R0};
         8'd35: calc_rom = {OP_FROM, I_AG_IM, NONE, R1};
-        8'd36: calc_rom = {OP_FROM, I_BG, NONE, R2};
-        8'd37: calc_rom = {OP_MUL, R0, R0, R3};
-        8'd38: calc_rom = {OP_MUL, R1, R1, R4};
-        8'd39: calc_rom = {OP_ADD, R3, R4, R3};
-        8'd40: calc_rom = {OP_RECIP, R3, NONE, R4};
-        8'd41: calc_rom = {OP_MUL, R4, R2, R4};
-        8'd42: calc_rom = {OP_MUL, R4, K_Q14, R5};
-        8'd43: calc_rom = {OP_MUL, R5, R0, R5};
-        8'd44: calc_rom = {OP_TOINT, R5, NONE, D_GI_RE};
-        8'd45: calc_rom = {OP_MUL, R4, K_NEG_Q14, R5};
-        8'd46: calc_rom = {OP_MUL, R5, R1, R5};
-        8'd47: calc_rom = {OP_TOINT, R5, NONE, D_GI_IM};
-        8'd48: calc_rom = {OP_MUL, R2, R2, R2};
-        8'd49: calc_rom = {OP_MUL, R3, K_GAIN_SCALE, R3};
-        8'd50: calc_rom = {OP_FROM, I_GAIN_MIN, NONE, R5};
-        8'd51: calc_rom = {OP_MUL, R5, R5, R5};
-        8'd52: calc_rom = {OP_MUL, R5, R2, R5};
-        8'd53: calc_rom = {OP_LESS, R3, R5, D_GAIN_LOW};
-        8'd54: calc_rom = {OP_FROM, I_GAIN_MAX, NONE, R6};
-        8'd55: calc_rom = {OP_MUL, R6, R6, R6};
-        8'd56: calc_rom = {OP_MUL, R6, R2, R6};
-        8'd57: calc_rom = {OP_LESS, R6, R3, D_GAIN_HIGH};
-        8'd58: calc_rom = {OP_END, NONE, NONE, NONE};
+        8'd36: calc_rom = {OP_FROM, I_TAU, NONE, R3};
+        8'd37: calc_rom = {OP_MUL, R3, K_MU_LSB, R3};
+        8'd38: calc_rom = {OP_FROM, I_DY_RE, NONE, R4};
+        8'd39: calc_rom = {OP_MUL, R4, R3, R4};
+        8'd40: calc_rom = {OP_SUB, R0, R4, R0};
+        8'd41: calc_rom = {OP_FROM, I_DY_IM, NONE, R4};
+        8'd42: calc_rom = {OP_MUL, R4, R3, R4};
+        8'd43: calc_rom = {OP_SUB, R1, R4, R1};
+
+        // gi = Bg * conj(A) / |A|^2, then |A| * 64 against GAIN_MIN and
+        // GAIN_MAX times Bg, squared
+        8'd44: calc_rom = {OP_FROM, I_BG, NONE, R2};
+        8'd45: calc_rom = {OP_MUL, R0, R0, R3};
+        8'd46: calc_rom = {OP_MUL, R1, R1, R4};
+        8'd47: calc_rom = {OP_ADD, R3, R4, R3};
+        8'd48: calc_rom = {OP_RECIP, R3, NONE, R4};
+        8'd49: calc_rom = {OP_MUL, R4, R2, R4};
+        8'd50: calc_rom = {OP_MUL, R4, K_Q14, R5};
+        8'd51: calc_rom = {OP_MUL, R5, R0, R5};
+        8'd52: calc_rom = {OP_TOINT, R5, NONE, D_GI_RE};
+        8'd53: calc_rom = {OP_MUL, R4, K_NEG_Q14, R5};
+        8'd54: calc_rom = {OP_MUL, R5, R1, R5};
+        8'd55: calc_rom = {OP_TOINT, R5, NONE, D_GI_IM};
+        8'd56: calc_rom = {OP_MUL, R2, R2, R2};
+        8'd57: calc_rom = {OP_MUL, R3, K_GAIN_SCALE, R3};
+        8'd58: calc_rom = {OP_FROM, I_GAIN_MIN, NONE, R5};
+        8'd59: calc_rom = {OP_MUL, R5, R5, R5};
+        8'd60: calc_rom = {OP_MUL, R5, R2, R5};
+        8'd61: calc_rom = {OP_LESS, R3, R5, D_GAIN_LOW};
+        8'd62: calc_rom = {OP_FROM, I_GAIN_MAX, NONE, R6};
+        8'd63: calc_rom = {OP_MUL, R6, R6, R6};
+        8'd64: calc_rom = {OP_MUL, R6, R2, R6};
+        8'd65: calc_rom = {OP_LESS, R6, R3, D_GAIN_HIGH};
+        8'd66: calc_rom = {OP_END, NONE, NONE, NONE};
 
         // E and P, exact integers to binary32
-        8'd59: calc_rom = {OP_FROM, I_ENERGY, NONE, R_ENERGY};
-        8'd60: calc_rom = {OP_FROM, I_BG, NONE, R_POWER};
-        8'd61: calc_rom = {OP_END, NONE, NONE, NONE};
+        8'd67: calc_rom = {OP_FROM, I_ENERGY, NONE, R_ENERGY};
+        8'd68: calc_rom = {OP_FROM, I_BG, NONE, R_POWER};
+        8'd69: calc_rom = {OP_END, NONE, NONE, NONE};
 
         // Delay step of the fit y = G u + H du + K g with g eliminated
         // first, q = 1/(Q+1)
-        8'd62: calc_rom = {OP_FROM, I_GG, NONE, R0};
-        8'd63: calc_rom = {OP_ADD, R0, K_ONE, R0};
-        8'd64: calc_rom = {OP_RECIP, R0, NONE, R0};
-        8'd65: calc_rom = {OP_FROM, I_UG_RE, NONE, R1};
-        8'd66: calc_rom = {OP_FROM, I_UG_IM, NONE, R2};
-        8'd67: calc_rom = {OP_FROM, I_DG_RE, NONE, R3};
-        8'd68: calc_rom = {OP_FROM, I_DG_IM, NONE, R4};
+        8'd70: calc_rom = {OP_FROM, I_GG, NONE, R0};
+        8'd71: calc_rom = {OP_ADD, R0, K_ONE, R0};
+        8'd72: calc_rom = {OP_RECIP, R0, NONE, R0};
+        8'd73: calc_rom = {OP_FROM, I_UG_RE, NONE, R1};
+        8'd74: calc_rom = {OP_FROM, I_UG_IM, NONE, R2};
+        8'd75: calc_rom = {OP_FROM, I_DG_RE, NONE, R3};
+        8'd76: calc_rom = {OP_FROM, I_DG_IM, NONE, R4};
 
         // s11 = P - |b|^2 q
-        8'd69: calc_rom = {OP_MUL, R1, R1, R5};
-        8'd70: calc_rom = {OP_MUL, R2, R2, R6};
-        8'd71: calc_rom = {OP_ADD, R5, R6, R5};
-        8'd72: calc_rom = {OP_MUL, R5, R0, R5};
-        8'd73: calc_rom = {OP_FROM, I_BG, NONE, R6};
-        8'd74: calc_rom = {OP_SUB, R6, R5, R5};
+        8'd77: calc_rom = {OP_MUL, R1, R1, R5};
+        8'd78: calc_rom = {OP_MUL, R2, R2, R6};
+        8'd79: calc_rom = {OP_ADD, R5, R6, R5};
+        8'd80: calc_rom = {OP_MUL, R5, R0, R5};
+        8'd81: calc_rom = {OP_FROM, I_BG, NONE, R6};
+        8'd82: calc_rom = {OP_SUB, R6, R5, R5};
 
         // r = 1/(D - |c|^2 q + 1)
-        8'd75: calc_rom = {OP_MUL, R3, R3, R6};
-        8'd76: calc_rom = {OP_MUL, R4, R4, R7};
-        8'd77: calc_rom = {OP_ADD, R6, R7, R6};
-        8'd78: calc_rom = {OP_MUL, R6, R0, R6};
-        8'd79: calc_rom = {OP_FROM, I_DD, NONE, R7};
-        8'd80: calc_rom = {OP_SUB, R7, R6, R6};
-        8'd81: calc_rom = {OP_ADD, R6, K_ONE, R6};
-        8'd82: calc_rom = {OP_RECIP, R6, NONE, R6};
-        8'd83: calc_rom = {OP_MUL, R5, R6, R5};
+        8'd83: calc_rom = {OP_MUL, R3, R3, R6};
+        8'd84: calc_rom = {OP_MUL, R4, R4, R7};
+        8'd85: calc_rom = {OP_ADD, R6, R7, R6};
+        8'd86: calc_rom = {OP_MUL, R6, R0, R6};
+        8'd87: calc_rom = {OP_FROM, I_DD, NONE, R7};
+        8'd88: calc_rom = {OP_SUB, R7, R6, R6};
+        8'd89: calc_rom = {OP_ADD, R6, K_ONE, R6};
+        8'd90: calc_rom = {OP_RECIP, R6, NONE, R6};
+        8'd91: calc_rom = {OP_MUL, R5, R6, R5};
 
         // w = v3 q
-        8'd84: calc_rom = {OP_FROM, I_GY_RE, NONE, R7};
-        8'd85: calc_rom = {OP_FROM, I_GY_IM, NONE, R8};
-        8'd86: calc_rom = {OP_MUL, R7, R0, R7};
-        8'd87: calc_rom = {OP_MUL, R8, R0, R8};
+        8'd92: calc_rom = {OP_FROM, I_GY_RE, NONE, R7};
+        8'd93: calc_rom = {OP_FROM, I_GY_IM, NONE, R8};
+        8'd94: calc_rom = {OP_MUL, R7, R0, R7};
+        8'd95: calc_rom = {OP_MUL, R8, R0, R8};
 
         // s = r (a - q b conj(c))
-        8'd88:  calc_rom = {OP_MUL, R1, R3, R9};
-        8'd89:  calc_rom = {OP_MUL, R2, R4, R10};
-        8'd90:  calc_rom = {OP_ADD, R9, R10, R9};
-        8'd91:  calc_rom = {OP_MUL, R2, R3, R10};
-        8'd92:  calc_rom = {OP_MUL, R1, R4, R11};
-        8'd93:  calc_rom = {OP_SUB, R10, R11, R10};
-        8'd94:  calc_rom = {OP_MUL, R9, R0, R9};
-        8'd95:  calc_rom = {OP_MUL, R10, R0, R10};
-        8'd96:  calc_rom = {OP_FROM, I_UD_RE, NONE, R11};
-        8'd97:  calc_rom = {OP_SUB, R11, R9, R9};
-        8'd98:  calc_rom = {OP_FROM, I_UD_IM, NONE, R11};
-        8'd99:  calc_rom = {OP_SUB, R11, R10, R10};
-        8'd100: calc_rom = {OP_MUL, R9, R6, R9};
-        8'd101: calc_rom = {OP_MUL, R10, R6, R10};
+        8'd96:  calc_rom = {OP_MUL, R1, R3, R9};
+        8'd97:  calc_rom = {OP_MUL, R2, R4, R10};
+        8'd98:  calc_rom = {OP_ADD, R9, R10, R9};
+        8'd99:  calc_rom = {OP_MUL, R2, R3, R10};
+        8'd100: calc_rom = {OP_MUL, R1, R4, R11};
+        8'd101: calc_rom = {OP_SUB, R10, R11, R10};
+        8'd102: calc_rom = {OP_MUL, R9, R0, R9};
+        8'd103: calc_rom = {OP_MUL, R10, R0, R10};
+        8'd104: calc_rom = {OP_FROM, I_UD_RE, NONE, R11};
+        8'd105: calc_rom = {OP_SUB, R11, R9, R9};
+        8'd106: calc_rom = {OP_FROM, I_UD_IM, NONE, R11};
+        8'd107: calc_rom = {OP_SUB, R11, R10, R10};
+        8'd108: calc_rom = {OP_MUL, R9, R6, R9};
+        8'd109: calc_rom = {OP_MUL, R10, R6, R10};
 
         // w1 = v1 - b w
-        8'd102: calc_rom = {OP_MUL, R1, R7, R11};
-        8'd103: calc_rom = {OP_MUL, R2, R8, R12};
-        8'd104: calc_rom = {OP_SUB, R11, R12, R11};
-        8'd105: calc_rom = {OP_FROM, I_AG_RE, NONE, R12};
-        8'd106: calc_rom = {OP_SUB, R12, R11, R11};
-        8'd107: calc_rom = {OP_MUL, R1, R8, R12};
-        8'd108: calc_rom = {OP_MUL, R2, R7, R13};
-        8'd109: calc_rom = {OP_ADD, R12, R13, R12};
-        8'd110: calc_rom = {OP_FROM, I_AG_IM, NONE, R13};
-        8'd111: calc_rom = {OP_SUB, R13, R12, R12};
+        8'd110: calc_rom = {OP_MUL, R1, R7, R11};
+        8'd111: calc_rom = {OP_MUL, R2, R8, R12};
+        8'd112: calc_rom = {OP_SUB, R11, R12, R11};
+        8'd113: calc_rom = {OP_FROM, I_AG_RE, NONE, R12};
+        8'd114: calc_rom = {OP_SUB, R12, R11, R11};
+        8'd115: calc_rom = {OP_MUL, R1, R8, R12};
+        8'd116: calc_rom = {OP_MUL, R2, R7, R13};
+        8'd117: calc_rom = {OP_ADD, R12, R13, R12};
+        8'd118: calc_rom = {OP_FROM, I_AG_IM, NONE, R13};
+        8'd119: calc_rom = {OP_SUB, R13, R12, R12};
 
         // w2 = v2 - c w
-        8'd112: calc_rom = {OP_MUL, R3, R7, R1};
-        8'd113: calc_rom = {OP_MUL, R4, R8, R2};
-        8'd114: calc_rom = {OP_SUB, R1, R2, R1};
-        8'd115: calc_rom = {OP_FROM, I_DY_RE, NONE, R2};
-        8'd116: calc_rom = {OP_SUB, R2, R1, R1};
-        8'd117: calc_rom = {OP_MUL, R3, R8, R2};
-        8'd118: calc_rom = {OP_MUL, R4, R7, R3};
-        8'd119: calc_rom = {OP_ADD, R2, R3, R2};
-        8'd120: calc_rom = {OP_FROM, I_DY_IM, NONE, R3};
-        8'd121: calc_rom = {OP_SUB, R3, R2, R2};
+        8'd120: calc_rom = {OP_MUL, R3, R7, R1};
+        8'd121: calc_rom = {OP_MUL, R4, R8, R2};
+        8'd122: calc_rom = {OP_SUB, R1, R2, R1};
+        8'd123: calc_rom = {OP_FROM, I_DY_RE, NONE, R2};
+        8'd124: calc_rom = {OP_SUB, R2, R1, R1};
+        8'd125: calc_rom = {OP_MUL, R3, R8, R2};
+        8'd126: calc_rom = {OP_MUL, R4, R7, R3};
+        8'd127: calc_rom = {OP_ADD, R2, R3, R2};
+        8'd128: calc_rom = {OP_FROM, I_DY_IM, NONE, R3};
+        8'd129: calc_rom = {OP_SUB, R3, R2, R2};
 
         // m = w1 - s w2
-        8'd122: calc_rom = {OP_MUL, R9, R1, R3};
-        8'd123: calc_rom = {OP_MUL, R10, R2, R4};
-        8'd124: calc_rom = {OP_SUB, R3, R4, R3};
-        8'd125: calc_rom = {OP_SUB, R11, R3, R3};
-        8'd126: calc_rom = {OP_MUL, R9, R2, R4};
-        8'd127: calc_rom = {OP_MUL, R10, R1, R7};
-        8'd128: calc_rom = {OP_ADD, R4, R7, R4};
-        8'd129: calc_rom = {OP_SUB, R12, R4, R4};
+        8'd130: calc_rom = {OP_MUL, R9, R1, R3};
+        8'd131: calc_rom = {OP_MUL, R10, R2, R4};
+        8'd132: calc_rom = {OP_SUB, R3, R4, R3};
+        8'd133: calc_rom = {OP_SUB, R11, R3, R3};
+        8'd134: calc_rom = {OP_MUL, R9, R2, R4};
+        8'd135: calc_rom = {OP_MUL, R10, R1, R7};
+        8'd136: calc_rom = {OP_ADD, R4, R7, R4};
+        8'd137: calc_rom = {OP_SUB, R12, R4, R4};
 
         // n = s11 r w2 - conj(s) w1
-        8'd130: calc_rom = {OP_MUL, R9, R11, R7};
-        8'd131: calc_rom = {OP_MUL, R10, R12, R8};
-        8'd132: calc_rom = {OP_ADD, R7, R8, R7};
-        8'd133: calc_rom = {OP_MUL, R5, R1, R8};
-        8'd134: calc_rom = {OP_SUB, R8, R7, R7};
-        8'd135: calc_rom = {OP_MUL, R9, R12, R8};
-        8'd136: calc_rom = {OP_MUL, R10, R11, R13};
-        8'd137: calc_rom = {OP_SUB, R8, R13, R8};
-        8'd138: calc_rom = {OP_MUL, R5, R2, R13};
-        8'd139: calc_rom = {OP_SUB, R13, R8, R8};
+        8'd138: calc_rom = {OP_MUL, R9, R11, R7};
+        8'd139: calc_rom = {OP_MUL, R10, R12, R8};
+        8'd140: calc_rom = {OP_ADD, R7, R8, R7};
+        8'd141: calc_rom = {OP_MUL, R5, R1, R8};
+        8'd142: calc_rom = {OP_SUB, R8, R7, R7};
+        8'd143: calc_rom = {OP_MUL, R9, R12, R8};
+        8'd144: calc_rom = {OP_MUL, R10, R11, R13};
+        8'd145: calc_rom = {OP_SUB, R8, R13, R8};
+        8'd146: calc_rom = {OP_MUL, R5, R2, R13};
+        8'd147: calc_rom = {OP_SUB, R13, R8, R8};
 
         // step = -256 Re(n conj(m)) / |m|^2
-        8'd140:  calc_rom = {OP_MUL, R7, R3, R7};
-        8'd141:  calc_rom = {OP_MUL, R8, R4, R8};
-        8'd142:  calc_rom = {OP_ADD, R7, R8, R7};
-        8'd143:  calc_rom = {OP_MUL, R3, R3, R3};
-        8'd144:  calc_rom = {OP_MUL, R4, R4, R4};
-        8'd145:  calc_rom = {OP_ADD, R3, R4, R3};
-        8'd146:  calc_rom = {OP_RECIP, R3, NONE, R3};
-        8'd147:  calc_rom = {OP_MUL, R7, R3, R7};
-        8'd148:  calc_rom = {OP_MUL, R7, K_NEG_STEP_SCALE, R7};
-        8'd149:  calc_rom = {OP_TOINT, R7, NONE, D_STEP};
-        8'd150:  calc_rom = {OP_END, NONE, NONE, NONE};
+        8'd148:  calc_rom = {OP_MUL, R7, R3, R7};
+        8'd149:  calc_rom = {OP_MUL, R8, R4, R8};
+        8'd150:  calc_rom = {OP_ADD, R7, R8, R7};
+        8'd151:  calc_rom = {OP_MUL, R3, R3, R3};
+        8'd152:  calc_rom = {OP_MUL, R4, R4, R4};
+        8'd153:  calc_rom = {OP_ADD, R3, R4, R3};
+        8'd154:  calc_rom = {OP_RECIP, R3, NONE, R3};
+        8'd155:  calc_rom = {OP_MUL, R7, R3, R7};
+        8'd156:  calc_rom = {OP_MUL, R7, K_NEG_STEP_SCALE, R7};
+        8'd157:  calc_rom = {OP_TOINT, R7, NONE, D_STEP};
+        8'd158:  calc_rom = {OP_END, NONE, NONE, NONE};
         default: calc_rom = {OP_END, NONE, NONE, NONE};
       endcase
     end
@@ -515,6 +527,7 @@ module vl_cap_calc (
         I_DY_IM:    calc_int_operand = calc_dy_im;
         I_GY_RE:    calc_int_operand = calc_gy_re;
         I_GY_IM:    calc_int_operand = calc_gy_im;
+        I_TAU:      calc_int_operand = {{(CALC_INT_W - 16) {calc_tau[15]}}, calc_tau};
         default:    calc_int_operand = {CALC_INT_W{1'b0}};
       endcase
     end
