@@ -374,8 +374,9 @@ Checker               Bound to          Rules
                                         capture and step scheduling, drive-bounded judgement, status
                                         bits, ``irq`` and counters
 ``vl_cap_chk``        ``vl_cap``        one capture at a time with one end, cycle and pass bounds,
-                                        delay step and range, reject reasons, results held, window
-                                        answers
+                                        each delay step and the final delay from the fitted step,
+                                        the final pass last, delay range, reject reasons, results
+                                        held, window answers
 ``vl_nwt_chk``        ``vl_nwt``        one step at a time, capture reads inside the Gram phase and
                                         the recorded range, phase bounds, one candidate write per
                                         coefficient, all into the bank the sequencer named

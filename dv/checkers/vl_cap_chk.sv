@@ -22,19 +22,22 @@ module vl_cap_chk #(
     input logic        cap_f_write,
     input logic        farrow_y_wr_en,
     input logic        cap_farrow_go,
+    input logic        cap_err_go,
     input logic [15:0] cap_d,
+    input logic [15:0] cap_step,
     input logic [ 5:0] corr_lag
 );
 
-  // Recording and up to five passes over the capture (four interpolation
-  // passes and the error pass) take about 6 * CAP_DEPTH cycles. The
-  // correlator, PLANT_DELAY and the binary32 programs add less than 12,288.
+  // Recording and up to five passes over the capture (four fit passes and
+  // the final pass) take about 6 * CAP_DEPTH cycles. The correlator,
+  // PLANT_DELAY and the binary32 programs add less than 12,288.
   localparam int CHK_BOUND = 6 * CAP_DEPTH + 12288;
   localparam logic [3:0] CHK_REASON_MAX = 4'd6;
   localparam int CHK_PASSES = 4;
   localparam int CHK_STEP_LIMIT = 4096;  // 16 samples in Q8.8
   localparam int CHK_STEP_STOP = 4;
-  localparam int CHK_REACH = 3 * CHK_STEP_LIMIT + 128;  // half a sample of fit and three steps
+  // half a sample of fit, three clamped steps and the final step
+  localparam int CHK_REACH = 3 * CHK_STEP_LIMIT + 128 + CHK_STEP_STOP;
   localparam logic signed [15:0] CHK_DELAY_MIN = -16'sd8192;  // d = -32
   localparam logic signed [15:0] CHK_DELAY_MAX = 16'sd8191;  // d = 32 - 1/256
 
@@ -92,14 +95,44 @@ module vl_cap_chk #(
   // ---------------------------------------------------------------------------
   // Interpolation passes and delay steps
   // ---------------------------------------------------------------------------
-  // Once the first pass has started, d only moves by a clamped step that lies
-  // outside the stop band, or to a saturation limit of the lag range.
+  // Once the first fit pass has started, d only moves at the end of a fit
+  // pass, to d + t with t clamped and the sum saturated to the lag range. A
+  // step t outside the stop band leads to another fit pass, except after the
+  // fourth, which keeps its delay. A step inside it is the final step. The
+  // final pass runs at the final delay and is the last pass of the capture.
+  // calc_step holds t of the last fit pass until the next one ends.
   int          chk_passes;
   int          chk_step;
+  int          chk_t;
+  int          chk_d_now;
+  int          chk_d_last;
+  int          chk_d_start;
+  int          chk_target;
+  int          chk_final_target;
+  logic        chk_t_small;
   logic        chk_stepping;
+  logic        chk_settled;
+  logic        chk_final;
   logic [15:0] chk_d_prev;
+  logic [15:0] chk_d_fit;
+  logic [15:0] chk_d_final;
 
-  assign chk_step = int'($signed(cap_d)) - int'($signed(chk_d_prev));
+  function automatic int chk_limit(int value, int low, int high);
+    return (value < low) ? low : ((value > high) ? high : value);
+  endfunction
+
+  assign chk_d_now = int'($signed(cap_d));
+  assign chk_d_last = int'($signed(chk_d_prev));
+  assign chk_d_start = int'($signed(chk_d_fit));
+  assign chk_step = chk_d_now - chk_d_last;
+  assign chk_t = int'($signed(cap_step));
+  assign chk_t_small = (chk_t <= CHK_STEP_STOP) && (chk_t >= -CHK_STEP_STOP);
+  assign chk_target = chk_limit(
+      chk_d_last + chk_limit(chk_t, -CHK_STEP_LIMIT, CHK_STEP_LIMIT), CHK_DELAY_MIN, CHK_DELAY_MAX
+  );
+  assign chk_final_target = chk_t_small ? chk_limit(
+      chk_d_start + chk_t, CHK_DELAY_MIN, CHK_DELAY_MAX
+  ) : chk_d_start;
 
   always_ff @(posedge clk) chk_d_prev <= cap_d;
 
@@ -107,23 +140,75 @@ module vl_cap_chk #(
     if (!rst_n || seq_cap_start) begin
       chk_passes   <= 0;
       chk_stepping <= 1'b0;
-    end else if (cap_farrow_go) begin
-      chk_passes   <= chk_passes + 1;
-      chk_stepping <= 1'b1;
+      chk_settled  <= 1'b0;
+      chk_final    <= 1'b0;
+    end else begin
+      if (cap_farrow_go) begin
+        chk_passes   <= chk_passes + 1;
+        chk_stepping <= 1'b1;
+        chk_d_fit    <= cap_d;
+      end
+      if (chk_stepping && (cap_d != chk_d_prev) && chk_t_small) chk_settled <= 1'b1;
+      if (cap_err_go) begin
+        chk_settled <= 1'b1;
+        chk_final   <= 1'b1;
+        chk_d_final <= cap_d;
+      end
     end
   end
 
   a_passes :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_farrow_go |-> (chk_passes < CHK_PASSES))
-  else $error("more than %0d interpolation passes in one capture", CHK_PASSES);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_farrow_go |-> (chk_passes < CHK_PASSES) && !chk_settled)
+  else $error("more than %0d fit passes, or a fit pass after the final step", CHK_PASSES);
+
+  a_final_last :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_final |-> !cap_farrow_go && !cap_err_go)
+  else $error("a pass after the final pass");
+
+  a_final_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_err_go |-> (chk_passes > 0) && !cap_farrow_go)
+  else $error("final pass without a fit pass, or together with one");
 
   a_step_size :
   assert property (@(posedge clk) disable iff (!rst_n)
       (chk_stepping && (cap_d != chk_d_prev)) |->
       ((chk_step <= CHK_STEP_LIMIT) && (chk_step >= -CHK_STEP_LIMIT) &&
        ((chk_step > CHK_STEP_STOP) || (chk_step < -CHK_STEP_STOP) ||
-        (cap_d == CHK_DELAY_MIN) || (cap_d == CHK_DELAY_MAX))))
+        (cap_d == CHK_DELAY_MIN) || (cap_d == CHK_DELAY_MAX) || chk_t_small)))
   else $error("delay step of %0d outside the clamp or inside the stop band", chk_step);
+
+  a_step_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_stepping && (cap_d != chk_d_prev)) |->
+      ((chk_d_now == chk_target) && !chk_settled && (chk_t_small || (chk_passes < CHK_PASSES))))
+  else
+    $error(
+        "delay moved to %0d on a fitted step of %0d after %0d fit passes",
+        chk_d_now,
+        chk_t,
+        chk_passes
+    );
+
+  // The final delay is d + t of the last fit pass when t is in the stop
+  // band, and its d after a fourth fit pass otherwise.
+  a_final_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_err_go |-> (chk_d_now == chk_final_target) && (chk_t_small || (chk_passes == CHK_PASSES)))
+  else
+    $error(
+        "final delay %0d after %0d fit passes, the last at %0d with a step of %0d",
+        chk_d_now,
+        chk_passes,
+        chk_d_start,
+        chk_t
+    );
+
+  a_done_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_done |-> chk_final && (cap_delay == chk_d_final))
+  else $error("accepted capture without a final pass at the reported delay");
 
   int chk_reach;
 
