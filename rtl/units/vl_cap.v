@@ -113,9 +113,10 @@ module vl_cap #(
   localparam [CAP_STATE_W-1:0] CAP_FARROW = 4'd8;
   localparam [CAP_STATE_W-1:0] CAP_STEP = 4'd9;
   localparam [CAP_STATE_W-1:0] CAP_GAIN = 4'd10;
-  localparam [CAP_STATE_W-1:0] CAP_ERROR = 4'd11;
+  localparam [CAP_STATE_W-1:0] CAP_FINAL = 4'd11;
   localparam [CAP_STATE_W-1:0] CAP_POWER = 4'd12;
   localparam [CAP_STATE_W-1:0] CAP_FINISH = 4'd13;
+  localparam [CAP_STATE_W-1:0] CAP_RETAP = 4'd14;
 
   reg         [   CAP_STATE_W-1:0] cap_state;
   reg         [    CAP_PASS_W-1:0] cap_pass;
@@ -126,18 +127,21 @@ module vl_cap #(
   reg         [    CAP_GAIN_W-1:0] cap_gain_min;
   reg         [    CAP_GAIN_W-1:0] cap_gain_max;
 
-  // unit starts, one cycle each
+  // unit starts, one cycle each, the final pass on cap_err_go
   reg                              cap_corr_go;
   reg                              cap_div_go;
   reg                              cap_calc_go;
   reg         [               2:0] cap_calc_prog;
   reg                              cap_farrow_go;
   reg                              cap_err_go;
+  wire                             cap_pass_go;
 
   // alignment
   reg signed  [       CAP_MAG_W:0] cap_mag_diff;
   reg         [       CAP_MAG_W:0] cap_mag_pair;
   reg signed  [       CAP_D_W-1:0] cap_d;
+  reg signed  [       CAP_D_W-1:0] cap_d_fit;
+  reg signed  [       CAP_D_W-1:0] cap_tau;
 
   // read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
@@ -150,7 +154,6 @@ module vl_cap #(
   wire                             cap_in_record;
   wire                             cap_in_corr;
   wire                             cap_in_farrow;
-  wire                             cap_in_error;
 
   wire                             corr_done;
   wire        [     CAP_LAG_W-1:0] corr_lag;
@@ -243,7 +246,7 @@ module vl_cap #(
           end
         end
 
-        // interpolation and delay steps, the last pass keeps its y
+        // fit passes and delay steps
         CAP_TAPS: begin
           if (calc_done) begin
             cap_state     <= CAP_FARROW;
@@ -251,21 +254,17 @@ module vl_cap #(
           end
         end
         CAP_FARROW: begin
-          if (farrow_done && (cap_pass == CAP_PASS_LAST)) begin
-            cap_state     <= CAP_GAIN;
-            cap_calc_go   <= 1'b1;
-            cap_calc_prog <= CAP_PROG_GAIN;
-          end else if (farrow_done) begin
+          if (farrow_done) begin
             cap_state     <= CAP_STEP;
             cap_calc_go   <= 1'b1;
             cap_calc_prog <= CAP_PROG_STEP;
           end
         end
         CAP_STEP: begin
-          if (calc_done && cap_step_small) begin
-            cap_state     <= CAP_GAIN;
+          if (calc_done && (cap_step_small || (cap_pass == CAP_PASS_LAST))) begin
+            cap_state     <= CAP_RETAP;
             cap_calc_go   <= 1'b1;
-            cap_calc_prog <= CAP_PROG_GAIN;
+            cap_calc_prog <= CAP_PROG_TAPS;
           end else if (calc_done) begin
             cap_state     <= CAP_TAPS;
             cap_pass      <= cap_pass + 1'b1;
@@ -273,18 +272,28 @@ module vl_cap #(
             cap_calc_prog <= CAP_PROG_TAPS;
           end
         end
+
+        // gain and the final pass at the final delay
+        CAP_RETAP: begin
+          if (calc_done) begin
+            cap_state     <= CAP_GAIN;
+            cap_calc_go   <= 1'b1;
+            cap_calc_prog <= CAP_PROG_GAIN;
+          end
+        end
         CAP_GAIN: begin
           if (calc_done && (calc_gain_low || calc_gain_high)) begin
             cap_state        <= CAP_FINISH;
             cap_final_reason <= CAP_REJ_GAIN;
           end else if (calc_done) begin
-            cap_state  <= CAP_ERROR;
+            cap_state  <= CAP_FINAL;
             cap_err_go <= 1'b1;
           end
         end
 
-        // error power
-        CAP_ERROR: begin
+        // err_done trails farrow_done, because the error sum completes
+        // after the last y write
+        CAP_FINAL: begin
           if (err_done) begin
             cap_state     <= CAP_POWER;
             cap_calc_go   <= 1'b1;
@@ -354,11 +363,12 @@ module vl_cap #(
   assign cap_div_num = {{(CAP_SUM_W - CAP_MAG_W - 1) {cap_mag_diff[CAP_MAG_W]}}, cap_mag_diff};
   assign cap_div_den = {{(CAP_SUM_W - CAP_MAG_W - 4) {cap_curve[CAP_MAG_W+2]}}, cap_curve, 1'b0};
 
-  // A step within the stop band ends the search with the current y. A larger
-  // one is clamped to 16 samples, and the new delay is saturated to the lag
-  // range -32 .. 32 so that every interpolator tap stays inside the raw
-  // memory. The three sums are formed side by side, so the saturation only
-  // looks at the top bits of the chosen one.
+  // A step within the stop band gives the final delay and ends the search.
+  // A larger one is clamped to 16 samples and starts another fit pass, but
+  // the fourth fit pass keeps its delay as the final one. The new delay is
+  // saturated to the lag range -32 .. 32 so that every interpolator tap stays
+  // inside the raw memory. The three sums are formed side by side, so the
+  // saturation only looks at the top bits of the chosen one.
   wire signed [CAP_D_W-1:0] cap_d_up;
   wire signed [CAP_D_W-1:0] cap_d_down;
   wire signed [CAP_D_W-1:0] cap_d_free;
@@ -389,8 +399,21 @@ module vl_cap #(
       cap_d <= {CAP_D_W{1'b0}};
     end else if ((cap_state == CAP_DELTA) && div_done) begin
       cap_d <= cap_coarse + {{(CAP_D_W - CAP_QUOT_W) {div_quot[CAP_QUOT_W-1]}}, div_quot};
-    end else if ((cap_state == CAP_STEP) && calc_done && !cap_step_small) begin
+    end else if ((cap_state == CAP_STEP) && calc_done &&
+                 (cap_step_small || (cap_pass != CAP_PASS_LAST))) begin
       cap_d <= cap_d_next;
+    end
+  end
+
+  // Delay of the last fit pass and the final step tau from it, which the
+  // gain program reads long after the last change of d
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_d_fit <= {CAP_D_W{1'b0}};
+      cap_tau   <= {CAP_D_W{1'b0}};
+    end else begin
+      if (cap_farrow_go) cap_d_fit <= cap_d;
+      cap_tau <= cap_d - cap_d_fit;
     end
   end
 
@@ -448,11 +471,6 @@ module vl_cap #(
   wire [    VL_FP_W-1:0] calc_energy_fp;
   wire [    VL_FP_W-1:0] calc_power_fp;
 
-  wire                   err_u_rd_en;
-  wire [     CAP_AW-1:0] err_u_rd_addr;
-  wire                   err_y_rd_en;
-  wire [     CAP_AW-1:0] err_y_rd_addr;
-
   wire [   CAP_IQ_W-1:0] cap_u_rdata;
   wire [  CAP_RAW_W-1:0] cap_f_rdata;
   wire [   CAP_IQ_W-1:0] cap_y_rdata;
@@ -500,6 +518,7 @@ module vl_cap #(
       .calc_gain_min (cap_gain_min),
       .calc_gain_max (cap_gain_max),
       .calc_mu       (cap_d[CAP_D_FRAC-1:0]),
+      .calc_tau      (cap_tau),
       .calc_energy   (err_sum),
       .calc_dd       (farrow_dd),
       .calc_gg       (farrow_gg),
@@ -530,7 +549,7 @@ module vl_cap #(
   ) u_farrow (
       .clk             (clk),
       .rst_n           (rst_n),
-      .farrow_start    (cap_farrow_go),
+      .farrow_start    (cap_pass_go),
       .farrow_f_first  (cap_f_first),
       .farrow_taps     (calc_taps),
       .farrow_u_rd_en  (farrow_u_rd_en),
@@ -560,22 +579,23 @@ module vl_cap #(
       .farrow_gy_im    (farrow_gy_im)
   );
 
+  // The final pass is one interpolation pass, and the error unit takes
+  // each y as it is written together with the u data that the interpolator
+  // reads, so the pass costs no extra memory cycles.
   vl_cap_err #(
       .CAP_DEPTH(CAP_DEPTH)
   ) u_err (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .err_start    (cap_err_go),
-      .err_gi_re    (calc_gi_re),
-      .err_gi_im    (calc_gi_im),
-      .err_u_rd_en  (err_u_rd_en),
-      .err_u_rd_addr(err_u_rd_addr),
-      .err_u_data   (cap_u_rdata),
-      .err_y_rd_en  (err_y_rd_en),
-      .err_y_rd_addr(err_y_rd_addr),
-      .err_y_data   (cap_y_rdata),
-      .err_done     (err_done),
-      .err_sum      (err_sum)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .err_start  (cap_err_go),
+      .err_gi_re  (calc_gi_re),
+      .err_gi_im  (calc_gi_im),
+      .err_y_valid(farrow_y_wr_en),
+      .err_y_index(farrow_y_wr_addr),
+      .err_y_data (farrow_y_wr_data),
+      .err_u_data (cap_u_rdata),
+      .err_done   (err_done),
+      .err_sum    (err_sum)
   );
 
   // ===========================================================================
@@ -585,8 +605,8 @@ module vl_cap #(
   assign cap_in_idle   = (cap_state == CAP_IDLE);
   assign cap_in_record = (cap_state == CAP_RECORD);
   assign cap_in_corr   = (cap_state == CAP_CORR);
-  assign cap_in_farrow = (cap_state == CAP_FARROW);
-  assign cap_in_error  = (cap_state == CAP_ERROR);
+  assign cap_in_farrow = (cap_state == CAP_FARROW) || (cap_state == CAP_FINAL);
+  assign cap_pass_go   = cap_farrow_go || cap_err_go;
 
   vl_cap_rec #(
       .CAP_DEPTH(CAP_DEPTH)
@@ -606,7 +626,6 @@ module vl_cap #(
       .rec_record      (cap_in_record),
       .rec_corr        (cap_in_corr),
       .rec_farrow      (cap_in_farrow),
-      .rec_error       (cap_in_error),
       .rec_busy        (cap_busy),
       .rec_u_write     (cap_u_write),
       .rec_f_write     (cap_f_write),
@@ -623,10 +642,6 @@ module vl_cap #(
       .farrow_y_wr_en  (farrow_y_wr_en),
       .farrow_y_wr_addr(farrow_y_wr_addr),
       .farrow_y_wr_data(farrow_y_wr_data),
-      .err_u_rd_en     (err_u_rd_en),
-      .err_u_rd_addr   (err_u_rd_addr),
-      .err_y_rd_en     (err_y_rd_en),
-      .err_y_rd_addr   (err_y_rd_addr),
       .rec_u_data      (cap_u_rdata),
       .rec_f_data      (cap_f_rdata),
       .rec_y_data      (cap_y_rdata),
