@@ -24,6 +24,8 @@ STATE_COMMIT_SHIFT = 5
 MU_MASK = 0xFFFF
 MARGIN_SHIFT = 16
 SHOWN_COEFFICIENTS = 4
+# gi is formed from the gain at d_f, a first-order estimate (section 7.2)
+GINV_TOLERANCE = 1
 
 
 # ADP_GINV and ADP_DELAY change only at an accepted capture that is checked or read,
@@ -116,19 +118,22 @@ def check_point(segment, params, readback, point, previous, result):
         return unknown(RESULTS, "the capture at edge %d was not checked" % point.edge), None
 
     gi = (to_signed(ginv, 16), to_signed(ginv >> 16, 16))
-    expected_gi = gain_inverse(*u, *y)
-    if expected_gi is None:
+    exact_gi = gain_inverse(*u, *y)
+    if exact_gi is None:
         result.uncovered.append((point.edge, "check point %s: Ag is zero, so gi is undefined"
                                  % where))
         return unknown(RESULTS, "gi undefined at edge %d" % point.edge), None
-    if gi == expected_gi:
-        result.lines.append("NEWTON %s: ADP_GINV (%d, %d) matches P/Ag" % (where, *gi))
+    offset = max(abs(seen - exact) for seen, exact in zip(gi, exact_gi))
+    if offset <= GINV_TOLERANCE:
+        result.lines.append("NEWTON %s: ADP_GINV (%d, %d) within %d LSB of P/Ag (%d, %d) of the "
+                            "final y" % (where, *gi, GINV_TOLERANCE, *exact_gi))
     else:
-        result.faults.append((point.edge, "ADP_GINV at %s expected (%d, %d) from P/Ag, seen "
-                              "(%d, %d)" % (where, *expected_gi, *gi)))
+        result.faults.append((point.edge, "ADP_GINV at %s seen (%d, %d), %d LSB from P/Ag (%d, %d) "
+                              "of the final y, where the first-order gain at d_f allows %d LSB "
+                              "per component" % (where, *gi, offset, *exact_gi, GINV_TOLERANCE)))
     source = "the check point at edge %d" % point.edge
     delay = readback.last_read(ADDR_ADP_DELAY, point.edge, previous)
-    kept = {ADDR_ADP_GINV: Kept(word(*expected_gi), source),
+    kept = {ADDR_ADP_GINV: Kept(ginv, source),
             ADDR_ADP_DELAY: Kept(delay, source if delay is not None
                                  else "no read at " + source)}
 

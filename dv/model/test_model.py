@@ -506,7 +506,7 @@ def word(i, q):
     return (int(i) & 0xFFFF) | (int(q) & 0xFFFF) << 16
 
 
-def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0, gi_offset=0, later=(),
+def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0, gi_offset=(0, 0), later=(),
                delay=None, held=(), held_capture="gram", powers=None):
     """Trace of one check point. held holds (address, word) reads after it, which end with
     an N held record for a capture of the kind held_capture, and later the reads after
@@ -514,7 +514,7 @@ def step_trace(tmp_path, kind="step", edit_step=None, drop_reads=0, gi_offset=0,
     the check point, by address, the model's E_t and P_t of an eval check point aside."""
     params = STEP_PARAMS
     u, y, gi = plant_capture(params.capture, 0.2)
-    gi = (gi[0] + gi_offset, gi[1])
+    gi = (gi[0] + gi_offset[0], gi[1] + gi_offset[1])
     reference = newton_ref.StepCheck(params, u, y, gi, 0)
     delta = newton_ref.solve_binary32(*reference.r, *reference.g, 0)
     if edit_step:
@@ -612,9 +612,20 @@ def test_gain_inverse_is_rounded_and_saturated():
     assert newton_ref.gain_inverse(*capture([400], [0])) is None
 
 
-def test_step_check_point_finds_a_wrong_gain_inverse(tmp_path, capsys):
-    assert check_trace.main([step_trace(tmp_path, gi_offset=1)]) == 1
-    assert "ADP_GINV at segment 0" in capsys.readouterr().out
+@pytest.mark.parametrize("gi_offset", [(1, 0), (0, -1), (-1, 1)])
+def test_step_check_point_takes_a_gain_inverse_one_lsb_off(tmp_path, capsys, gi_offset):
+    assert check_trace.main([step_trace(tmp_path, gi_offset=gi_offset)]) == 0
+    assert "within 1 LSB of P/Ag" in capsys.readouterr().out
+
+
+# The gain at d_f is a first-order estimate that may leave gi one LSB from P/Ag of the final
+# y, so a wrong gi is first seen two LSB off.
+@pytest.mark.parametrize("gi_offset", [(2, 0), (0, -2), (1, 2)])
+def test_step_check_point_finds_a_wrong_gain_inverse(tmp_path, capsys, gi_offset):
+    assert check_trace.main([step_trace(tmp_path, gi_offset=gi_offset)]) == 1
+    text = capsys.readouterr().out
+    assert "ADP_GINV at segment 0" in text
+    assert "2 LSB from P/Ag" in text
 
 
 REJECT_DELAY = 0x0000036A
@@ -629,6 +640,17 @@ def test_reject_check_point_keeps_the_accepted_results(tmp_path, capsys):
     text = capsys.readouterr().out
     assert "2 reads of ADP_GINV hold" in text
     assert "2 reads of ADP_DELAY hold" in text
+
+
+def test_reject_check_point_keeps_the_gain_inverse_as_read(tmp_path, capsys):
+    _, _, gi = plant_capture(STEP_PARAMS.capture, 0.2)
+    later = [(0x060, word(gi[0] + 1, gi[1])), (0x06C, REJECT_DELAY)] + POWER_READS
+    path = step_trace(tmp_path, delay=REJECT_DELAY, later=later, gi_offset=(1, 0))
+    assert check_trace.main([path]) == 0
+    assert "1 reads of ADP_GINV hold %08x" % word(gi[0] + 1, gi[1]) in capsys.readouterr().out
+    later[0] = (0x060, word(*gi))
+    path = step_trace(tmp_path, delay=REJECT_DELAY, later=later, gi_offset=(1, 0))
+    assert check_trace.main([path, "--quiet"]) == 1
 
 
 @pytest.mark.parametrize("changed", [0, 1])
