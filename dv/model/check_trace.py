@@ -255,7 +255,9 @@ def main(argv=None):
         lines.extend(report_segment(index, result, mismatches))
         mismatches += result.mismatch_count
         uncovered.extend((index, edge, text) for edge, text in result.uncovered)
-        for extra in (check_segment(segment, params), check_windows(segment, trace.params, result)):
+        newton = check_segment(segment, params,
+                               actuator_input=(result.pass2.out_i, result.pass2.out_q))
+        for extra in (newton, check_windows(segment, trace.params, result)):
             lines.extend(extra.lines)
             for edge, text in extra.faults:
                 lines.append("MISMATCH segment %d edge %d: %s" % (index, edge, text))

@@ -4,15 +4,17 @@
 
 import numpy as np
 
+import alignment
 from adaptation import judge
 from newton_ref import (
     HISTORY, TARGET_DB, StepCheck, StepError, binary32_bits, candidate, from_binary32,
     gain_inverse, to_signed,
 )
-from readback import MEMORY_ALIGNED, MEMORY_U, Readback
+from readback import MEMORY_ALIGNED, MEMORY_RAW, MEMORY_U, Readback
 from registers import (
     ADDR_ADP_CFG, ADDR_ADP_DELAY, ADDR_ADP_EREF, ADDR_ADP_GINV, ADDR_ADP_LAMBDA, ADDR_ADP_PREF,
-    ADDR_ADP_PTRIAL, ADDR_ADP_ETRIAL, ADDR_ADP_STAT, ADDR_STATE,
+    ADDR_ADP_PTRIAL, ADDR_ADP_ETRIAL, ADDR_ADP_STAT, ADDR_CAP_CFG, ADDR_MASK, ADDR_STATE,
+    PLAIN_REGISTERS, FrameClock, Timeline, frame_timeline, merge,
 )
 
 # -----------------------------------------------------------------------------
@@ -64,7 +66,7 @@ class SegmentResult:
         self.figures = []
 
 
-def check_segment(segment, params, readback=None):
+def check_segment(segment, params, readback=None, actuator_input=None):
     readback = readback or Readback(segment.apb, params)
     result = SegmentResult()
     previous = -1
@@ -92,6 +94,8 @@ def check_segment(segment, params, readback=None):
     for judgement in segment.judgements:
         check_judgement(segment, params, readback, judgement, previous, result)
         previous = judgement.edge
+    if segment.captures:
+        check_alignments(segment, params, readback, actuator_input, result)
     return result
 
 
@@ -304,3 +308,139 @@ def check_judgement(segment, params, readback, judgement, previous, result):
     else:
         result.faults.append((judgement.edge, "pair judged at %s gave %s, the rule gives %s (%s)"
                               % (where, judgement.outcome, expected, values)))
+
+
+# -----------------------------------------------------------------------------
+# Error power of each capture against the fitted delay
+# -----------------------------------------------------------------------------
+# u[0] of frame start F is at the actuator input 400 cycles after edge F, and
+# f[0] is sampled 81 + PLANT_DELAY - 40 cycles after that, which is edge
+# F + 442 + PLANT_DELAY in the numbering of the F records.
+CAPTURE_LEAD = 400
+RAW_LEAD = CAPTURE_LEAD + 81 - alignment.NOMINAL_LAG + 1
+PLANT_DELAY_MASK = 0x3FF
+MARGIN_ONE = 65536
+MARGIN_SHARE = 5
+CAPTURE_REGISTERS = {"reference": (ADDR_ADP_EREF, ADDR_ADP_PREF, "E_r"),
+                     "evaluation": (ADDR_ADP_ETRIAL, ADDR_ADP_PTRIAL, "E_t")}
+
+
+def written_timeline(records, addr):
+    timeline = Timeline(PLAIN_REGISTERS[addr][1])
+    value = timeline.reset
+    for record in records:
+        if record.write and not record.err and (record.addr & ADDR_MASK) == addr:
+            value = merge(value, record.data, record.strobe)
+            timeline.add(record.edge, value)
+    return timeline
+
+
+class RebuiltCapture:
+    def __init__(self, frame, u, raw):
+        self.frame = frame
+        self.u = u
+        self.raw = raw
+
+
+def rebuild_capture(segment, params, mark, actuator_input, energy_power, plant_delays, where):
+    """The frame start whose u gives the P read, with its u and raw feedback, or a reason."""
+    size = params.capture + HISTORY
+    raw_size = params.capture + alignment.RAW_EXTRA
+    clock = FrameClock(frame_timeline(segment.apb))
+    last = min(mark.edge, len(actuator_input[0])) - CAPTURE_LEAD - size
+    matches = []
+    for frame in clock.starts(max(0, mark.before - CAPTURE_LEAD - 2), last):
+        u_i = actuator_input[0][frame:frame + size]
+        u_q = actuator_input[1][frame:frame + size]
+        power = int(np.sum(u_i[HISTORY:] ** 2 + u_q[HISTORY:] ** 2))
+        if binary32_bits(float(power)) == energy_power[1]:
+            matches.append(frame)
+    if len(matches) != 1:
+        return None, ("%d frame starts from edge %d to %d give the P read (%08x), so the "
+                      "capture cannot be placed" % (len(matches), mark.before, mark.edge,
+                                                    energy_power[1]))
+    frame = matches[0]
+    first = frame + RAW_LEAD + (plant_delays.at(frame + CAPTURE_LEAD) & PLANT_DELAY_MASK)
+    if first + raw_size > len(segment.feedback_valid):
+        return None, "no F records for the raw feedback from edge %d" % first
+    if not segment.feedback_valid[first:first + raw_size].all():
+        return None, "adc_valid low in the raw feedback from edge %d" % first
+    u = (actuator_input[0][frame:frame + size].astype(np.int64),
+         actuator_input[1][frame:frame + size].astype(np.int64))
+    raw = (segment.feedback_i[first:first + raw_size].astype(np.int64),
+           segment.feedback_q[first:first + raw_size].astype(np.int64))
+    return RebuiltCapture(frame, u, raw), None
+
+
+def check_alignments(segment, params, readback, actuator_input, result):
+    """Each marked capture rebuilt from the model's actuator input and the F records, its E
+    against the error power where the double-precision fit step of section 7.2 is zero."""
+    plant_delays = written_timeline(segment.apb, ADDR_CAP_CFG)
+    edges = [mark.edge for mark in segment.captures] + [segment.last_edge + 1]
+    for mark, following in zip(segment.captures, edges[1:]):
+        energy_addr, power_addr, name = CAPTURE_REGISTERS[mark.kind]
+        where = "segment %d edge %d %s capture" % (segment.index, mark.edge, mark.kind)
+        reads = [readback.last_read(addr, mark.edge, mark.before)
+                 for addr in (energy_addr, power_addr, ADDR_ADP_DELAY)]
+        if actuator_input is None:
+            result.uncovered.append((mark.edge, "%s: no actuator input from the chain" % where))
+            continue
+        if None in reads:
+            result.uncovered.append((mark.edge, "%s: %s, its P and ADP_DELAY must be read after "
+                                     "it" % (where, name)))
+            continue
+        capture, problem = rebuild_capture(segment, params, mark, actuator_input, reads,
+                                           plant_delays, where)
+        if capture is None:
+            result.uncovered.append((mark.edge, "%s: %s" % (where, problem)))
+            continue
+        reported_delay = to_signed(reads[2], 16)
+        try:
+            fit = alignment.settle(*capture.u, *capture.raw, reported_delay)
+            beside = [alignment.energy_at(*capture.u, *capture.raw, fit.delay + offset)
+                      for offset in (-1, 1)]
+        except ValueError as error:
+            result.uncovered.append((mark.edge, "%s: %s" % (where, error)))
+            continue
+        if fit.energy is None or fit.energy == 0:
+            result.uncovered.append((mark.edge, "%s: no error power at the fitted delay" % where))
+            continue
+        result.checked += 1
+        reported = from_binary32(reads[0])
+        ratio = reported / fit.energy
+        margin = (readback.value_at(ADDR_ADP_CFG, mark.edge) >> MARGIN_SHIFT) / MARGIN_ONE
+        limit = margin / MARGIN_SHARE
+        walk = " ".join(str(delay) for delay in fit.path)
+        result.lines.append(
+            "ALIGN %s, frame start %d: %s %.0f reported at ADP_DELAY %d/256, %d at the fitted "
+            "delay %d/256 (%s, walk %s), ratio %.4f; %d at %d/256 and %d at %d/256"
+            % (where, capture.frame, name, reported, reported_delay, fit.energy, fit.delay,
+               "fit step zero" if fit.settled else "closed walk, no zero step", walk, ratio,
+               beside[0], fit.delay - 1, beside[1], fit.delay + 1))
+        result.figures.append(("align_ratio", ratio))
+        if abs(ratio - 1) > limit:
+            result.faults.append((mark.edge, "%s at %s is %.4f times the error power of the same "
+                                  "capture at its fitted delay %d/256 (ADP_DELAY %d/256), beyond "
+                                  "%.1f %%, a fifth of MARGIN: E must be formed from the final y "
+                                  "at d_f, where the fit step is zero (section 7.2)"
+                                  % (name, where, ratio, fit.delay, reported_delay,
+                                     100 * limit)))
+        check_rebuilt(readback, params, mark.edge, following, capture, where, result)
+
+
+def check_rebuilt(readback, params, first, last, capture, where, result):
+    """A capture still in the memories and read through CAP_DATA must be the one rebuilt."""
+    size = params.capture + HISTORY
+    u, missing_u = readback.capture_image(MEMORY_U, first, last, size)
+    raw, missing_raw = readback.capture_image(MEMORY_RAW, first, last,
+                                              params.capture + alignment.RAW_EXTRA)
+    if missing_u or missing_raw:
+        return
+    same = all(np.array_equal(a, b) for a, b in zip(u + raw, capture.u + capture.raw))
+    if same:
+        result.lines.append("ALIGN %s: u and raw feedback read through CAP_DATA match the "
+                            "capture rebuilt from the trace" % where)
+    else:
+        result.faults.append((first, "%s: u and raw feedback read through CAP_DATA differ from "
+                              "the capture of frame start %d rebuilt from the trace"
+                              % (where, capture.frame)))

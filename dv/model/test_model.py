@@ -7,10 +7,12 @@ import pytest
 
 import struct
 
+import alignment
 import check_trace
 import cfr_float
 import fairshare
 import newton_ref
+import newton_trace
 import registers
 import readback
 import tracefile
@@ -626,6 +628,136 @@ def test_step_check_point_finds_a_wrong_gain_inverse(tmp_path, capsys, gi_offset
     text = capsys.readouterr().out
     assert "ADP_GINV at segment 0" in text
     assert "2 LSB from P/Ag" in text
+
+
+# -----------------------------------------------------------------------------
+# Delay fit and error power at the fitted delay
+# -----------------------------------------------------------------------------
+def delayed_capture(depth, delay, rms=5000.0, noise=0.0, seed=RNG_SEED):
+    """u and raw feedback of one periodic band-limited signal, the feedback delayed by delay
+    samples from its nominal partner, turned, scaled to 14 bits and quantized."""
+    rng = np.random.default_rng(seed)
+    length = depth + alignment.RAW_EXTRA
+    bins = np.fft.fftfreq(length)
+    spectrum = (rng.normal(size=length) + 1j * rng.normal(size=length)) * (np.abs(bins) < 0.08)
+
+    def signal_at(times):
+        return np.exp(2j * np.pi * np.outer(times, bins * length / length)) @ spectrum
+
+    u = signal_at(np.arange(depth + 8, dtype=np.float64))
+    scale = rms / np.sqrt(np.mean(np.abs(u) ** 2))
+    u = np.round(u * scale)
+    raw = signal_at(np.arange(length) - alignment.NOMINAL_LAG - delay) * scale
+    raw = raw * 0.71 / 4 * np.exp(0.9j)
+    raw += noise * (rng.normal(size=length) + 1j * rng.normal(size=length))
+    raw = np.round(raw)
+    return (u.real.astype(np.int64), u.imag.astype(np.int64),
+            raw.real.astype(np.int64), raw.imag.astype(np.int64))
+
+
+def test_interpolation_at_whole_delays_returns_the_raw_samples():
+    _, _, f_i, f_q = delayed_capture(1024, 0.0)
+    y_i, y_q = alignment.interpolate(f_i, f_q, 3 * alignment.DELAY_ONE, 1032)
+    assert np.array_equal(y_i, 4 * f_i[43:43 + 1032])
+    assert np.array_equal(y_q, 4 * f_q[43:43 + 1032])
+    y_i, _ = alignment.interpolate(np.full(1200, 9000), np.zeros(1200), 100, 1032)
+    assert (y_i == 32767).all()
+    with pytest.raises(ValueError):
+        alignment.interpolate(f_i, f_q, -40 * alignment.DELAY_ONE, 1032)
+
+
+@pytest.mark.parametrize("delay, start", [(2.3, None), (-5.71, -1300), (11.02, 2800)])
+def test_settled_delay_is_the_plant_delay(delay, start):
+    u_i, u_q, f_i, f_q = delayed_capture(1024, delay, noise=0.6)
+    assert abs(alignment.coarse_delay(u_i, u_q, f_i, f_q) - 256 * delay) < 64
+    fit = alignment.settle(u_i, u_q, f_i, f_q, start)
+    assert fit.settled
+    assert abs(fit.delay - 256 * delay) <= 1
+    assert fit.path[-1] == fit.delay
+    near = [alignment.energy_at(u_i, u_q, f_i, f_q, fit.delay + offset) for offset in (-3, 3)]
+    assert fit.energy < min(near)
+
+
+def test_error_power_is_that_of_section_7_3():
+    u_i, u_q, f_i, f_q = delayed_capture(1024, 1.5, noise=2.0)
+    y_i, y_q = alignment.interpolate(f_i, f_q, 384, 1032)
+    energy, gi = alignment.error_power(u_i, u_q, y_i, y_q)
+    assert gi == newton_ref.gain_inverse(u_i, u_q, y_i, y_q)
+    e_i, e_q = newton_ref.error_signal(u_i, u_q, y_i, y_q, *gi)
+    assert energy == int(sum(int(a) ** 2 + int(b) ** 2 for a, b in zip(e_i[8:], e_q[8:])))
+    y_g = (y_i + 1j * y_q) * (gi[0] + 1j * gi[1]) / 16384
+    assert energy == pytest.approx(np.sum(np.abs((u_i + 1j * u_q - y_g)[8:]) ** 2), rel=0.05)
+
+
+ALIGN_SLOTS = 3000
+ALIGN_FRAME = 1024
+ALIGN_DELAY = 2.37
+
+
+def align_trace(tmp_path, scale=1.0, name="align"):
+    """A reference capture at frame start 1024 with its E, P and ADP_DELAY read and marked,
+    the feedback port recorded at every edge. scale multiplies the E read."""
+    params = STEP_PARAMS
+    rng = np.random.default_rng(RNG_SEED)
+    bins = np.fft.fftfreq(4096)
+    spectrum = (rng.normal(size=4096) + 1j * rng.normal(size=4096)) * (np.abs(bins) < 0.08)
+
+    def signal_at(times):
+        return np.exp(2j * np.pi * np.outer(times, bins)) @ spectrum
+
+    x = signal_at(np.arange(ALIGN_SLOTS, dtype=np.float64))
+    level = 5000.0 / np.sqrt(np.mean(np.abs(x) ** 2))
+    x = np.round(x * level)
+    lead = newton_trace.RAW_LEAD + 128 + alignment.NOMINAL_LAG
+    feedback = signal_at(np.arange(ALIGN_SLOTS) - lead - ALIGN_DELAY) * level * 0.71 / 4
+    feedback = np.round(feedback * np.exp(-1.1j) + 0.6 * rng.normal(size=ALIGN_SLOTS))
+
+    size = params.capture + 8
+    u_i = x.real[ALIGN_FRAME:ALIGN_FRAME + size].astype(np.int64)
+    u_q = x.imag[ALIGN_FRAME:ALIGN_FRAME + size].astype(np.int64)
+    first = ALIGN_FRAME + newton_trace.RAW_LEAD + 128
+    raw = slice(first, first + params.capture + alignment.RAW_EXTRA)
+    fit = alignment.settle(u_i, u_q, feedback.real[raw].astype(np.int64),
+                           feedback.imag[raw].astype(np.int64),
+                           int(round(256 * ALIGN_DELAY)) + 3)
+    power = int(np.sum(u_i[8:] ** 2 + u_q[8:] ** 2))
+    reads = [newton_ref.binary32_bits(fit.energy * scale), newton_ref.binary32_bits(power),
+             fit.delay + 3]
+    steps = [(10, "W", 0x010, 10, 0xF), (20, "W", 0x008, 0x31, 0xF)]
+    steps += [(2600 + 3 * index, "R", addr, 0, 0) for index, addr in enumerate((0x058, 0x064,
+                                                                               0x06C))]
+    segment = generate(params, x.real.astype(np.int64), x.imag.astype(np.int64),
+                       np.ones(ALIGN_SLOTS, dtype=bool), steps, read_data=reads)
+    additions = {edge: ["F %d 1 %d %d" % (edge, feedback.real[edge], feedback.imag[edge])]
+                 for edge in range(ALIGN_SLOTS)}
+    additions[2700].append("K 2700 reference 900 1500")
+    path = tmp_path / ("%s.trace" % name)
+    write_trace(path, segment, params, {"test": name, "slots": ALIGN_SLOTS}, additions=additions)
+    return str(path), fit
+
+
+def test_alignment_check_passes_e_of_the_fitted_delay(tmp_path, capsys):
+    path, fit = align_trace(tmp_path)
+    assert abs(fit.delay - 256 * ALIGN_DELAY) <= 1
+    assert check_trace.main([path]) == 0
+    text = capsys.readouterr().out
+    assert "frame start %d" % ALIGN_FRAME in text
+    assert "ratio 1.0000" in text
+
+
+@pytest.mark.parametrize("scale, code", [(1.009, 0), (1.012, 1), (0.985, 1)])
+def test_alignment_check_fails_beyond_a_fifth_of_margin(tmp_path, capsys, scale, code):
+    path, _ = align_trace(tmp_path, scale)
+    assert check_trace.main([path, "--quiet"]) == code
+
+
+def test_alignment_check_needs_the_feedback_records(tmp_path, capsys):
+    path, _ = align_trace(tmp_path)
+    text = "".join(line for line in open(path) if not line.startswith("F ") or
+                   int(line.split()[1]) < 2000)
+    (tmp_path / "short.trace").write_text(text)
+    assert check_trace.main([str(tmp_path / "short.trace")]) == 2
+    assert "no F records for the raw feedback" in capsys.readouterr().out
 
 
 REJECT_DELAY = 0x0000036A

@@ -11,6 +11,8 @@ import numpy as np
 # -----------------------------------------------------------------------------
 INPUT_FIELDS = 5
 DAC_FIELDS = 4
+FEEDBACK_FIELDS = 4
+CAPTURE_KINDS = ("reference", "evaluation")
 CHECKPOINT_KINDS = ("step", "eval", "reject", "held")
 HELD_CAPTURES = ("gram", "reference")
 OUTCOMES = ("accept", "rollback", "repeat")
@@ -43,6 +45,20 @@ class Checkpoint:
         self.edge = edge
         self.kind = kind
         self.capture = capture
+        self.line = line
+
+
+class CaptureMark:
+    """A reference or evaluation capture whose results were read before edge, the engine
+    first seen in that capture state at edge seen and not yet at edge before."""
+
+    __slots__ = ("edge", "kind", "before", "seen", "line")
+
+    def __init__(self, edge, kind, before, seen, line):
+        self.edge = edge
+        self.kind = kind
+        self.before = before
+        self.seen = seen
         self.line = line
 
 
@@ -86,6 +102,9 @@ class Segment:
         self.dac_lines = []
         self.plant_rows = []
         self.plant_lines = []
+        self.feedback_rows = []
+        self.feedback_lines = []
+        self.captures = []
         self.apb = []
         self.checkpoints = []
         self.judgements = []
@@ -106,10 +125,14 @@ class Segment:
         self.dac_i = dac[:, 1]
         self.dac_q = dac[:, 2]
         self.plant_edge, self.plant = _parse_plant(self.plant_rows, self.plant_lines)
+        feedback = _parse_block(self.feedback_rows, self.feedback_lines, FEEDBACK_FIELDS, "F")
+        self.feedback_valid = feedback[:, 0].astype(bool)
+        self.feedback_i = feedback[:, 1]
+        self.feedback_q = feedback[:, 2]
         self.holds = self.hold_rows or None
         del self.hold_rows
         del self.input_rows, self.dac_rows, self.input_lines, self.dac_lines
-        del self.plant_rows, self.plant_lines
+        del self.plant_rows, self.plant_lines, self.feedback_rows, self.feedback_lines
 
     @property
     def slots(self):
@@ -235,6 +258,12 @@ def read_trace(path):
             segment.dac_rows.append(line)
             segment.dac_lines.append(number)
             continue
+        if tag == "F ":
+            if segment is None:
+                raise TraceError("line %d: F record before the first R record" % number)
+            segment.feedback_rows.append(line)
+            segment.feedback_lines.append(number)
+            continue
         if tag == "Y ":
             if segment is None:
                 raise TraceError("line %d: Y record before the first R record" % number)
@@ -283,6 +312,12 @@ def read_trace(path):
                 edge = _number(fields[1])
                 segment.checkpoints.append(Checkpoint(edge, fields[2], number,
                                                       fields[3] if held else None))
+            elif tag == "K":
+                if segment is None or len(fields) != 5 or fields[2] not in CAPTURE_KINDS:
+                    raise TraceError("malformed K record")
+                edge = _number(fields[1])
+                segment.captures.append(CaptureMark(edge, fields[2], _number(fields[3]),
+                                                    _number(fields[4]), number))
             elif tag == "J":
                 if segment is None or len(fields) != 3 or fields[2] not in OUTCOMES:
                     raise TraceError("malformed J record")
