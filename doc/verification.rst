@@ -228,6 +228,14 @@ Record                          Meaning
 ``T name metric op limit``      target on window ``name``: the metric compared by ``op``
                                 (``<`` or ``<=``) with a number, or with the same metric of
                                 the window named by ``limit``
+``F e v i q``                   feedback port at edge ``e``: ``adc_valid``, signed 14-bit
+                                ``adc_i`` and ``adc_q``, written at every edge of the
+                                segment by a test that marks captures
+``K e kind before seen``        a ``reference`` or ``evaluation`` capture (``kind``) whose
+                                error power, input power and ``ADP_DELAY`` were read before
+                                edge ``e``. ``STATE.ENGINE`` showed the capture first at a
+                                poll completing at edge ``seen`` and not yet at the poll
+                                completing at ``before``
 ==============================  ============================================================
 
 A test that checks a step reads, while the engine is idle after the step, the
@@ -755,6 +763,23 @@ Test                Stimulus and checks
                     later. The engine must show that capture in progress right after each
                     write, and the raw memory must place the solved capture after ``F``.
                     The step is a check point.
+``adapt_align``     Four 9.6 Msym/s carriers at -0.06, -0.02, +0.02 and +0.06 of the
+                    sample rate, QPSK and 16-QAM in turn, fresh symbols, 5,000 LSB rms,
+                    CFR off, ``FSC_CFG`` 0x01000008, ``FRAME_LOG2`` 10 and every adaptation
+                    register at reset. A linear amplifier, and a receiver latency of 129
+                    to 132 samples plus a random fraction, a random phase and 0.6 LSB rms
+                    of noise. Continuous iterations until three trials are judged. Every
+                    reference and evaluation capture is marked, with its error power,
+                    input power and ``ADP_DELAY`` read once the engine leaves it, and the
+                    feedback port is recorded. The model check rebuilds each capture and
+                    requires its ``E`` within 1 % (a fifth of ``MARGIN``) of the error
+                    power where the fit step of the delay is zero (section 5 of
+                    "Villarrica-DPD reference model"). The last evaluation capture is a
+                    check point when no capture started after its judgement, and its
+                    memories read through ``CAP_DATA`` must equal the capture rebuilt.
+                    ``+NARROW`` sends one 9.6 Msym/s carrier at 0.01 to 0.06 of the
+                    sample rate either side of zero, 2,500 to 5,000 LSB rms
+                    (``adapt_align_narrow``).
 ``irq_sources``     Every ``STATUS`` bit that traffic can set, in turn: ``UNDERFLOW``,
                     ``LIM_CLIP``, ``COMMIT_DONE``, ``UNSERVED`` (peak clusters),
                     ``THR_RAISED`` (budgets of 1 %), ``SILENT`` (a carrier at 50 MHz),

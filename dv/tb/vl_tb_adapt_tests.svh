@@ -136,6 +136,16 @@
   real       nmse_reference[$];
   bit        outcome_accepted[$];
 
+  // Reference and evaluation captures marked for the trace check, each by the
+  // polls before and at its first sight
+  bit        mark_captures;
+  int        capture_before = -1;
+  int        capture_seen = -1;
+  int        capture_due = ENGINE_IDLE;
+  int        due_before;
+  int        due_seen;
+  int        captures_marked;
+
   function void note_state(bit [31:0] value, int edge_num);
     int next = int'(value[STATE_ENGINE+:4]);
     bit trial = value[STATE_TRIAL];
@@ -171,6 +181,15 @@
       engine_entries[next]++;
       engine_entry_edge = edge_num;
       trace.comment($sformatf("engine %0d %0d", edge_num, next));
+      if (mark_captures && (engine == ENGINE_REFERENCE || engine == ENGINE_EVALUATE)) begin
+        capture_due = engine;
+        due_before = capture_before;
+        due_seen = capture_seen;
+      end
+      if (next == ENGINE_REFERENCE || next == ENGINE_EVALUATE) begin
+        capture_before = state_edge;
+        capture_seen = edge_num;
+      end
       // a candidate has been written once the engine leaves the step, even
       // when a poll missed the short write state
       if (engine >= ENGINE_GRAM && engine <= ENGINE_WRITE && next != ENGINE_SOLVE &&
@@ -226,6 +245,7 @@
     if (master.aborted) return;
     note_state(value, master.done_edge);
     if (watch_cfr) watch_cfr_state();
+    if (capture_due != ENGINE_IDLE) mark_capture();
     if (candidate_due) begin
       candidate_due = 1'b0;
       read_bank(1 - int'(state_word[STATE_COEF_COMMIT]));
@@ -246,6 +266,26 @@
   // The threshold and pulse bank are held from the reference capture to the
   // end of the evaluation capture. Reads from the last one in state 7 through
   // state 8 must agree.
+  // The results of a capture just ended, and a K record for the trace check
+  task mark_capture();
+    bit        reference = capture_due == ENGINE_REFERENCE;
+    bit [31:0] energy;
+    bit [31:0] power;
+    bit [31:0] delay;
+    capture_due = ENGINE_IDLE;
+    reg_read(reference ? REG_ADP_EREF : REG_ADP_ETRIAL, energy);
+    reg_read(reference ? REG_ADP_PREF : REG_ADP_PTRIAL, power);
+    reg_read(REG_ADP_DELAY, delay);
+    captures_marked++;
+    figure($sformatf("capture%0d", captures_marked), $sformatf(
+           "%s, seen from edge %0d, E %0.0f P %0.0f ADP_DELAY %0d/256",
+           reference ? "reference" : "evaluation", due_seen, from_binary32(energy),
+           from_binary32(power), shortint'(delay[15:0])));
+    run_slots(2);
+    trace_record($sformatf("K %0d %s %0d %0d", edge_now(), reference ? "reference" : "evaluation",
+                           due_before, due_seen));
+  endtask
+
   task watch_cfr_state();
     bit [31:0] value;
     reg_read(REG_CFR_EFF, value);
@@ -1949,7 +1989,7 @@
   // otherwise.
   task fresh_setup(vl_carrier carriers[$], int slots, int cycles, int thresh = 0,
                    int span = RRC_SPAN, int frame_log2 = ADAPT_FRAME_LOG2,
-                   real latency = PLANT_LATENCY);
+                   real latency = PLANT_LATENCY, real rms = FRESH_RMS);
     real peak;
     real stream_peak;
     foreach (carriers[c]) begin
@@ -1959,7 +1999,7 @@
     end
     carrier_block(modulator.carriers, block_centre, block_width);
     count_restores = 1'b1;
-    fresh = new(stimulus_rng, FRESH_RMS, span);
+    fresh = new(stimulus_rng, rms, span);
     foreach (carriers[c]) fresh.add(carriers[c]);
     source.attach(fresh, FRESH_BLOCK);
     stream_peak = fresh.first_block_peak(STREAM_PEAK_PROBABILITY);
@@ -1974,7 +2014,7 @@
     release_reset(6);
     plant.describe();
     tb_note($sformatf("fresh symbols, rms %0.4f, 1e-4 peak %0.4f, block %0.2f MHz wide at %0.2f MHz",
-                      FRESH_RMS, stream_peak, block_width, block_centre));
+                      rms, stream_peak, block_width, block_centre));
 
     if (thresh > 0) begin
       configure_cfr(frame_log2, thresh, FRESH_CFR_WINDOW, 1'b1);
@@ -2680,4 +2720,102 @@
     end
     read_bank(0);
     read_bank(1);
+  endtask
+
+  // ==========================================================================
+  // adapt_align: the error power of every capture at its fitted delay
+  // ==========================================================================
+  // A linear amplifier leaves noise and misalignment in E. The trace check
+  // rebuilds each reference and evaluation capture from the actuator input
+  // and the recorded feedback port, and compares E with the error power where
+  // the fit step of the delay is zero. +NARROW sends one carrier instead of
+  // four.
+  localparam int        ALIGN_FRAME_LOG2 = 10;
+  localparam bit [31:0] ALIGN_FSC_CFG    = 32'h0100_0008;   // controller off
+  localparam int        ALIGN_OUTCOMES   = 3;
+  localparam real       ALIGN_RMS_LSB    = 5000.0;
+  localparam real       ALIGN_NOISE_LSB  = 0.6;
+  localparam real       ALIGN_PHASE_SPAN = 170.0;           // degrees either side of zero
+  localparam int        ALIGN_LATENCY_LOW  = 129;
+  localparam int        ALIGN_LATENCY_HIGH = 132;
+  localparam real       ALIGN_NARROW_LOW   = 0.01;          // of the sample rate
+  localparam real       ALIGN_NARROW_HIGH  = 0.06;
+  localparam real       ALIGN_NARROW_RMS_LOW = 2500.0;
+
+  task align_checkpoint();
+    bit [31:0] value;
+    bit [31:0] ginv;
+    bit [31:0] delay;
+    int        size = cap_depth + CAP_HISTORY;
+    reg_read(REG_ADP_GINV, ginv);
+    reg_read(REG_ADP_DELAY, delay);
+    read_powers(kept_power);
+    read_capture(CAP_MEM_U, size, capture_u);
+    read_capture(CAP_MEM_ALIGNED, size, capture_y);
+    read_capture(CAP_MEM_RAW, cap_depth + CAP_RAW_EXTRA, capture_raw);
+    reg_read(REG_STATE, value);
+    note_state(value, master.done_edge);
+    run_slots(2);
+    trace_record($sformatf("N %0d eval", edge_now()));
+    check_capture(ginv, delay);
+  endtask
+
+  task test_adapt_align();
+    bit        narrow = $test$plusargs("NARROW");
+    real       wide_mhz[4] = '{-28.8, -9.6, 9.6, 28.8};
+    vl_carrier carriers[$];
+    vl_carrier carrier;
+    real       rms = ALIGN_RMS_LSB / 32768.0;
+    real       latency;
+    int        gram_captures;
+    int        reference_captures;
+    int        evaluation_captures;
+    if (narrow) begin
+      real offset = ALIGN_NARROW_LOW + (ALIGN_NARROW_HIGH - ALIGN_NARROW_LOW) * test_rng.uniform();
+      if (test_rng.chance(500)) offset = -offset;
+      carrier = new(offset * SAMPLE_MHZ, 1, 1'b0, 3277);
+      carriers.push_back(carrier);
+      rms = (ALIGN_NARROW_RMS_LOW + (ALIGN_RMS_LSB - ALIGN_NARROW_RMS_LOW) * test_rng.uniform())
+            / 32768.0;
+    end else begin
+      foreach (wide_mhz[c]) begin
+        carrier = new(wide_mhz[c], 1, c % 2 == 1, 3277);
+        carriers.push_back(carrier);
+      end
+    end
+    latency = real'(test_rng.range(ALIGN_LATENCY_LOW, ALIGN_LATENCY_HIGH)) + test_rng.uniform();
+    record_feedback = 1'b1;
+    fresh_setup(carriers, 300000, 4000000, 0, narrow ? NARROW_SPAN : RRC_SPAN, ALIGN_FRAME_LOG2,
+                latency, rms);
+    plant.amplifier.make_linear();
+    plant.receiver.phase_deg = ALIGN_PHASE_SPAN * (2.0 * test_rng.uniform() - 1.0);
+    plant.receiver.noise_lsb = ALIGN_NOISE_LSB;
+    plant.describe();
+    reg_write(REG_FSC_CFG, ALIGN_FSC_CFG);
+    run_until(edge_now() + 4 * (1 << ALIGN_FRAME_LOG2));
+
+    mark_captures = 1'b1;
+    adapt_enable(1'b1);
+    wait_outcomes(ALIGN_OUTCOMES, (ALIGN_OUTCOMES + 1) * ITERATION_TIMEOUT, "adapt_align");
+    gram_captures = engine_entries[ENGINE_CAPTURE];
+    reference_captures = engine_entries[ENGINE_REFERENCE];
+    evaluation_captures = engine_entries[ENGINE_EVALUATE];
+    mark_captures = 1'b0;
+    capture_due = ENGINE_IDLE;
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_align stop");
+
+    // the last evaluation capture is read through the capture window unless
+    // a later capture may have written the memories before the stop
+    if (gram_captures == engine_entries[ENGINE_CAPTURE] &&
+        reference_captures == engine_entries[ENGINE_REFERENCE] &&
+        evaluation_captures == engine_entries[ENGINE_EVALUATE])
+      align_checkpoint();
+    else tb_note("a capture started after the last outcome, so the memories are not read");
+    report_iterations("adapt_align");
+    figure("captures_marked", $sformatf("%0d reference and evaluation captures, %0d trials",
+                                        captures_marked, outcomes));
+    if (captures_marked < 2 * outcomes)
+      tb_error($sformatf("%0d captures marked for %0d trials", captures_marked, outcomes));
+    if (judged_pairs == 0) tb_error("no pair judged on the rule");
   endtask

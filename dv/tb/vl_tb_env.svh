@@ -194,6 +194,9 @@ class vl_env;
     if ($isunknown({sys.dac_valid, sys.dac_i, sys.dac_q, sys.irq}))
       tb_error($sformatf("edge %0d: DAC port or irq unknown", edge_num));
     trace.dac(edge_num, sys.dac_valid, shortint'(sys.dac_i), shortint'(sys.dac_q));
+    if (record_feedback)
+      trace.feedback(edge_num, sys.adc_valid === 1'b1, shortint'($signed(sys.adc_i)),
+                     shortint'($signed(sys.adc_q)));
     if ($isunknown(sys.cfr_hold)) tb_error($sformatf("edge %0d: CFR hold unknown", edge_num));
     if (edge_num == 0 || sys.cfr_hold !== last_hold) trace.hold(edge_num, sys.cfr_hold === 1'b1);
     last_hold = sys.cfr_hold;
@@ -204,6 +207,10 @@ class vl_env;
   endfunction
 
   logic last_hold;
+
+  // The feedback port as sampled at every edge, for a check that rebuilds
+  // captures the engine goes on from
+  bit record_feedback;
 
   // Past the slot history only the latency and zero checks remain
   bit long_run;

@@ -59,6 +59,15 @@ class vl_amplifier;
     thermal_power = 0.0;
   endfunction
 
+  // Unit gain without memory, compression or thermal drift
+  function void make_linear();
+    foreach (coef_re[k, m]) begin
+      coef_re[k][m] = (k == 0 && m == 0) ? 1.0 : 0.0;
+      coef_im[k][m] = 0.0;
+    end
+    thermal_on = 1'b0;
+  endfunction
+
   // Static gain magnitude at input amplitude r, memory taps summed
   function real static_gain(real r);
     real sum_re = 0.0;

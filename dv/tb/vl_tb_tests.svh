@@ -1544,6 +1544,7 @@ class vl_tests extends vl_env;
       "adapt_capread": test_adapt_capread();
       "adapt_passes": test_adapt_passes();
       "adapt_sample": test_adapt_sample();
+      "adapt_align": test_adapt_align();
       "soak":        test_soak();
       default:       end_test({"unknown test ", test_name});
     endcase

@@ -87,6 +87,10 @@ class vl_trace;
     if (fd != 0) $fwrite(fd, "D %0d %0d %0d %0d\n", edge_num, valid, i, q);
   endfunction
 
+  function void feedback(int edge_num, bit valid, shortint i, shortint q);
+    if (fd != 0) $fwrite(fd, "F %0d %0d %0d %0d\n", edge_num, valid, i, q);
+  endfunction
+
   // Written at edge 0 and whenever the CFR hold sampled at an edge changes
   function void hold(int edge_num, bit value);
     if (fd != 0) $fwrite(fd, "H %0d %0d\n", edge_num, value);
