@@ -2729,7 +2729,7 @@
   // rebuilds each reference and evaluation capture from the actuator input
   // and the recorded feedback port, and compares E with the error power where
   // the fit step of the delay is zero. +NARROW sends one carrier instead of
-  // four.
+  // four, at a random offset or at +NARROW_MHZ.
   localparam int        ALIGN_FRAME_LOG2 = 10;
   localparam bit [31:0] ALIGN_FSC_CFG    = 32'h0100_0008;   // controller off
   localparam int        ALIGN_OUTCOMES   = 3;
@@ -2770,10 +2770,14 @@
     int        gram_captures;
     int        reference_captures;
     int        evaluation_captures;
+    bit        capturing;
     if (narrow) begin
       real offset = ALIGN_NARROW_LOW + (ALIGN_NARROW_HIGH - ALIGN_NARROW_LOW) * test_rng.uniform();
+      real mhz;
       if (test_rng.chance(500)) offset = -offset;
-      carrier = new(offset * SAMPLE_MHZ, 1, 1'b0, 3277);
+      mhz = offset * SAMPLE_MHZ;
+      void'($value$plusargs("NARROW_MHZ=%f", mhz));
+      carrier = new(mhz, 1, 1'b0, 3277);
       carriers.push_back(carrier);
       rms = (ALIGN_NARROW_RMS_LOW + (ALIGN_RMS_LSB - ALIGN_NARROW_RMS_LOW) * test_rng.uniform())
             / 32768.0;
@@ -2790,7 +2794,9 @@
     plant.amplifier.make_linear();
     plant.receiver.phase_deg = ALIGN_PHASE_SPAN * (2.0 * test_rng.uniform() - 1.0);
     plant.receiver.noise_lsb = ALIGN_NOISE_LSB;
-    plant.describe();
+    tb_note($sformatf({"plant: linear amplifier, latency %0.2f samples, receiver gain %0.3f ",
+                       "at %0.1f degrees, noise %0.2f LSB rms"}, plant.receiver.latency,
+                      plant.receiver.gain, plant.receiver.phase_deg, plant.receiver.noise_lsb));
     reg_write(REG_FSC_CFG, ALIGN_FSC_CFG);
     run_until(edge_now() + 4 * (1 << ALIGN_FRAME_LOG2));
 
@@ -2800,6 +2806,8 @@
     gram_captures = engine_entries[ENGINE_CAPTURE];
     reference_captures = engine_entries[ENGINE_REFERENCE];
     evaluation_captures = engine_entries[ENGINE_EVALUATE];
+    capturing = engine == ENGINE_CAPTURE || engine == ENGINE_ALIGN ||
+                engine == ENGINE_REFERENCE || engine == ENGINE_EVALUATE;
     mark_captures = 1'b0;
     capture_due = ENGINE_IDLE;
     adapt_disable();
@@ -2807,7 +2815,7 @@
 
     // the last evaluation capture is read through the capture window unless
     // a later capture may have written the memories before the stop
-    if (gram_captures == engine_entries[ENGINE_CAPTURE] &&
+    if (!capturing && gram_captures == engine_entries[ENGINE_CAPTURE] &&
         reference_captures == engine_entries[ENGINE_REFERENCE] &&
         evaluation_captures == engine_entries[ENGINE_EVALUATE])
       align_checkpoint();
