@@ -342,7 +342,7 @@ class RebuiltCapture:
         self.raw = raw
 
 
-def rebuild_capture(segment, params, mark, actuator_input, energy_power, plant_delays, where):
+def rebuild_capture(segment, params, mark, actuator_input, energy_power, plant_delays):
     """The frame start whose u gives the P read, with its u and raw feedback, or a reason."""
     size = params.capture + HISTORY
     raw_size = params.capture + alignment.RAW_EXTRA
@@ -390,7 +390,7 @@ def check_alignments(segment, params, readback, actuator_input, result):
                                      "it" % (where, name)))
             continue
         capture, problem = rebuild_capture(segment, params, mark, actuator_input, reads,
-                                           plant_delays, where)
+                                           plant_delays)
         if capture is None:
             result.uncovered.append((mark.edge, "%s: %s" % (where, problem)))
             continue
