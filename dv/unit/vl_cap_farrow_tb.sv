@@ -175,8 +175,8 @@ module vl_cap_farrow_tb;
     return sum;
   endfunction
 
-  // The rounding of an exact half is not specified, so a stimulus sample
-  // that would give one is moved by one code.
+  // A stimulus sample that would give an exact half is moved by one code,
+  // so the sums do not depend on how halves are rounded.
   function automatic void tb_remove_ties();
     int moved;
     int tap_k = -1;
