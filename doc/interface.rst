@@ -714,13 +714,19 @@ repeat until the delay settles.
    samples, ``G = (Ag - tau*v2)/P``. The term ``tau*v2`` is the first-order
    change of ``Ag`` over the final step, so ``G`` is the gain at ``d_f``. It
    is evaluated in binary32 like the step and gives ``gi = 1/G``, stored in
-   Q2.14 (rounded, saturated). Because ``G`` is a first-order estimate,
-   ``gi`` can differ by one LSB from ``P/Ag`` of the final ``y``.
+   Q2.14 (rounded, saturated).
 #. Final pass. One more interpolation pass, with the taps of step 3 at
    ``d_f``, writes the final ``y`` into the aligned memory, and the error and
    powers of section 7.3 are formed from that ``y`` in the same pass. The
    error power therefore measures the coefficient set at the fitted delay
-   rather than the residual of the last step.
+   rather than the residual of the last step. The pass also forms ``Ag`` of
+   the final ``y``, and ``gi_f``, the inverse of ``Ag/P`` evaluated and
+   stored as ``gi``. The first-order ``G`` is close for a signal with little
+   power near half the sample rate, but not for a white one. When ``gi_f``
+   differs from ``gi`` by more than one LSB in either component, ``gi``
+   takes the value ``gi_f`` and one more pass over the final ``y`` forms the
+   error and powers again. The ``gi`` reported is therefore within one LSB
+   of ``P/Ag`` of the final ``y``.
 
 The fit sums are listed below, each over ``n = 8 .. CAP_DEPTH+7``.
 
