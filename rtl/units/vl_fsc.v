@@ -175,7 +175,8 @@ module vl_fsc #(
   wire                   fsc_load_valid;
   wire [  VL_THRESH_W:0] fsc_sum_now;
   wire [  VL_THRESH_W:0] fsc_sum_new;
-  wire [  VL_THRESH_W:0] fsc_load_sum;
+  wire [VL_THRESH_W-1:0] fsc_sat_now;
+  wire [VL_THRESH_W-1:0] fsc_sat_new;
   wire [VL_THRESH_W-1:0] fsc_load_thresh;
   wire [VL_WINDOW_W-1:0] fsc_load_window;
 
@@ -188,10 +189,16 @@ module vl_fsc #(
   assign fsc_load_en = seq_cfr_hold ? fsc_cfr_en : reg_cfr_en;
   assign fsc_sum_now = {1'b0, reg_threshold} + {1'b0, fsc_offset};
   assign fsc_sum_new = {1'b0, reg_threshold} + {1'b0, fsc_offset_new};
-  assign fsc_load_sum = fsc_update_swap ? fsc_sum_new : fsc_sum_now;
+
+  // Both sums are saturated before the update select, so that synthesis
+  // cannot share one adder behind a select that seq_commit_pending drives
+  // late in the cycle.
+  assign fsc_sat_now = fsc_sum_now[VL_THRESH_W] ? {VL_THRESH_W{1'b1}}
+                                                : fsc_sum_now[VL_THRESH_W-1:0];
+  assign fsc_sat_new = fsc_sum_new[VL_THRESH_W] ? {VL_THRESH_W{1'b1}}
+                                                : fsc_sum_new[VL_THRESH_W-1:0];
   assign fsc_load_thresh = seq_cfr_hold ? fsc_ctx_thresh[VL_THRESH_W*fsc_ctx_tag+:VL_THRESH_W]
-                         : fsc_load_sum[VL_THRESH_W] ? {VL_THRESH_W{1'b1}}
-                                                     : fsc_load_sum[VL_THRESH_W-1:0];
+                         : fsc_update_swap ? fsc_sat_new : fsc_sat_now;
   assign fsc_load_window = seq_cfr_hold ? fsc_ctx_window[VL_WINDOW_W*fsc_ctx_tag+:VL_WINDOW_W]
                                         : reg_window;
 
