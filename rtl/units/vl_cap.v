@@ -147,6 +147,8 @@ module vl_cap #(
   // verilator lint_off UNUSEDSIGNAL
   wire                             cap_u_write;
   wire                             cap_f_write;
+  wire        [   VL_SAMPLE_W-1:0] calc_gif_re;
+  wire        [   VL_SAMPLE_W-1:0] calc_gif_im;
   // verilator lint_on UNUSEDSIGNAL
   wire                             cap_rec_last;
   wire                             cap_rec_start;
@@ -169,6 +171,9 @@ module vl_cap #(
   wire signed [    CAP_STEP_W-1:0] cap_step;
   wire                             farrow_done;
   wire                             err_done;
+  wire                             calc_gi_miss;
+  wire                             cap_gi_take;
+  reg                              cap_regain;
 
   // ---------------------------------------------------------------------------
   // Pass sequence
@@ -180,6 +185,7 @@ module vl_cap #(
       cap_state        <= CAP_IDLE;
       cap_pass         <= {CAP_PASS_W{1'b0}};
       cap_final_reason <= CAP_OK;
+      cap_regain       <= 1'b0;
       cap_busy         <= 1'b0;
       cap_corr_go      <= 1'b0;
       cap_div_go       <= 1'b0;
@@ -197,6 +203,7 @@ module vl_cap #(
         CAP_IDLE: begin
           cap_pass         <= {CAP_PASS_W{1'b0}};
           cap_final_reason <= CAP_OK;
+          cap_regain       <= 1'b0;
           if (seq_cap_start) begin
             cap_state <= CAP_RECORD;
             cap_busy  <= 1'b1;
@@ -301,7 +308,13 @@ module vl_cap #(
           end
         end
         CAP_POWER: begin
-          if (calc_done) cap_state <= CAP_FINISH;
+          if (cap_gi_take) begin
+            cap_state  <= CAP_FINAL;
+            cap_regain <= 1'b1;
+            cap_err_go <= 1'b1;
+          end else if (calc_done) begin
+            cap_state <= CAP_FINISH;
+          end
         end
         CAP_FINISH: begin
           cap_state <= CAP_IDLE;
@@ -313,6 +326,11 @@ module vl_cap #(
       endcase
     end
   end
+
+  // When gi_f of the final y misses gi by more than one LSB, gi takes gi_f
+  // and the final pass runs once more at the same delay and taps, which
+  // gives the same y and forms E with the new gi.
+  assign cap_gi_take = (cap_state == CAP_POWER) && calc_done && calc_gi_miss && !cap_regain;
 
   // ===========================================================================
   // Settings, sampled at the start
@@ -532,10 +550,14 @@ module vl_cap #(
       .calc_dy_im    (farrow_dy_im),
       .calc_gy_re    (farrow_gy_re),
       .calc_gy_im    (farrow_gy_im),
+      .calc_gi_take  (cap_gi_take),
       .calc_done     (calc_done),
       .calc_taps     (calc_taps),
       .calc_gi_re    (calc_gi_re),
       .calc_gi_im    (calc_gi_im),
+      .calc_gif_re   (calc_gif_re),
+      .calc_gif_im   (calc_gif_im),
+      .calc_gi_miss  (calc_gi_miss),
       .calc_step     (calc_step),
       .calc_corr_weak(calc_corr_weak),
       .calc_gain_low (calc_gain_low),

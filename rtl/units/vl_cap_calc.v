@@ -35,12 +35,16 @@ module vl_cap_calc (
     input wire [47:0] calc_dy_im,
     input wire [47:0] calc_gy_re,
     input wire [47:0] calc_gy_im,
+    input wire        calc_gi_take,
 
     // results
     output reg         calc_done,
     output reg  [63:0] calc_taps,
     output reg  [15:0] calc_gi_re,
     output reg  [15:0] calc_gi_im,
+    output reg  [15:0] calc_gif_re,
+    output reg  [15:0] calc_gif_im,
+    output reg         calc_gi_miss,
     output reg  [15:0] calc_step,
     output reg         calc_corr_weak,
     output reg         calc_gain_low,
@@ -65,7 +69,7 @@ module vl_cap_calc (
   localparam [CALC_PC_W-1:0] CALC_ENTRY_TAPS = 8'd13;
   localparam [CALC_PC_W-1:0] CALC_ENTRY_GAIN = 8'd34;
   localparam [CALC_PC_W-1:0] CALC_ENTRY_POWER = 8'd67;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_STEP = 8'd70;
+  localparam [CALC_PC_W-1:0] CALC_ENTRY_STEP = 8'd83;
 
   // ---------------------------------------------------------------------------
   // Instruction fields: op, a, b, d
@@ -154,6 +158,8 @@ module vl_cap_calc (
   localparam [CALC_DST_W-1:0] D_GI_RE = 5'd4;
   localparam [CALC_DST_W-1:0] D_GI_IM = 5'd5;
   localparam [CALC_DST_W-1:0] D_STEP = 5'd6;
+  localparam [CALC_DST_W-1:0] D_GIF_RE = 5'd7;
+  localparam [CALC_DST_W-1:0] D_GIF_IM = 5'd8;
   localparam [CALC_DST_W-1:0] D_CORR_WEAK = 5'd0;
   localparam [CALC_DST_W-1:0] D_GAIN_LOW = 5'd1;
   localparam [CALC_DST_W-1:0] D_GAIN_HIGH = 5'd2;
@@ -272,117 +278,132 @@ module vl_cap_calc (
         // E and P, exact integers to binary32
         8'd67: calc_rom = {OP_FROM, I_ENERGY, NONE, R_ENERGY};
         8'd68: calc_rom = {OP_FROM, I_BG, NONE, R_POWER};
-        8'd69: calc_rom = {OP_END, NONE, NONE, NONE};
+
+        // gi_f = P conj(Ag) / |Ag|^2 of the final y, in the order of gi
+        8'd69: calc_rom = {OP_FROM, I_AG_RE, NONE, R0};
+        8'd70: calc_rom = {OP_FROM, I_AG_IM, NONE, R1};
+        8'd71: calc_rom = {OP_MUL, R0, R0, R3};
+        8'd72: calc_rom = {OP_MUL, R1, R1, R4};
+        8'd73: calc_rom = {OP_ADD, R3, R4, R3};
+        8'd74: calc_rom = {OP_RECIP, R3, NONE, R4};
+        8'd75: calc_rom = {OP_MUL, R4, R_POWER, R4};
+        8'd76: calc_rom = {OP_MUL, R4, K_Q14, R5};
+        8'd77: calc_rom = {OP_MUL, R5, R0, R5};
+        8'd78: calc_rom = {OP_TOINT, R5, NONE, D_GIF_RE};
+        8'd79: calc_rom = {OP_MUL, R4, K_NEG_Q14, R5};
+        8'd80: calc_rom = {OP_MUL, R5, R1, R5};
+        8'd81: calc_rom = {OP_TOINT, R5, NONE, D_GIF_IM};
+        8'd82: calc_rom = {OP_END, NONE, NONE, NONE};
 
         // Delay step of the fit y = G u + H du + K g with g eliminated
         // first, q = 1/(Q+1)
-        8'd70: calc_rom = {OP_FROM, I_GG, NONE, R0};
-        8'd71: calc_rom = {OP_ADD, R0, K_ONE, R0};
-        8'd72: calc_rom = {OP_RECIP, R0, NONE, R0};
-        8'd73: calc_rom = {OP_FROM, I_UG_RE, NONE, R1};
-        8'd74: calc_rom = {OP_FROM, I_UG_IM, NONE, R2};
-        8'd75: calc_rom = {OP_FROM, I_DG_RE, NONE, R3};
-        8'd76: calc_rom = {OP_FROM, I_DG_IM, NONE, R4};
+        8'd83: calc_rom = {OP_FROM, I_GG, NONE, R0};
+        8'd84: calc_rom = {OP_ADD, R0, K_ONE, R0};
+        8'd85: calc_rom = {OP_RECIP, R0, NONE, R0};
+        8'd86: calc_rom = {OP_FROM, I_UG_RE, NONE, R1};
+        8'd87: calc_rom = {OP_FROM, I_UG_IM, NONE, R2};
+        8'd88: calc_rom = {OP_FROM, I_DG_RE, NONE, R3};
+        8'd89: calc_rom = {OP_FROM, I_DG_IM, NONE, R4};
 
         // s11 = P - |b|^2 q
-        8'd77: calc_rom = {OP_MUL, R1, R1, R5};
-        8'd78: calc_rom = {OP_MUL, R2, R2, R6};
-        8'd79: calc_rom = {OP_ADD, R5, R6, R5};
-        8'd80: calc_rom = {OP_MUL, R5, R0, R5};
-        8'd81: calc_rom = {OP_FROM, I_BG, NONE, R6};
-        8'd82: calc_rom = {OP_SUB, R6, R5, R5};
+        8'd90: calc_rom = {OP_MUL, R1, R1, R5};
+        8'd91: calc_rom = {OP_MUL, R2, R2, R6};
+        8'd92: calc_rom = {OP_ADD, R5, R6, R5};
+        8'd93: calc_rom = {OP_MUL, R5, R0, R5};
+        8'd94: calc_rom = {OP_FROM, I_BG, NONE, R6};
+        8'd95: calc_rom = {OP_SUB, R6, R5, R5};
 
         // r = 1/(D - |c|^2 q + 1)
-        8'd83: calc_rom = {OP_MUL, R3, R3, R6};
-        8'd84: calc_rom = {OP_MUL, R4, R4, R7};
-        8'd85: calc_rom = {OP_ADD, R6, R7, R6};
-        8'd86: calc_rom = {OP_MUL, R6, R0, R6};
-        8'd87: calc_rom = {OP_FROM, I_DD, NONE, R7};
-        8'd88: calc_rom = {OP_SUB, R7, R6, R6};
-        8'd89: calc_rom = {OP_ADD, R6, K_ONE, R6};
-        8'd90: calc_rom = {OP_RECIP, R6, NONE, R6};
-        8'd91: calc_rom = {OP_MUL, R5, R6, R5};
+        8'd96:  calc_rom = {OP_MUL, R3, R3, R6};
+        8'd97:  calc_rom = {OP_MUL, R4, R4, R7};
+        8'd98:  calc_rom = {OP_ADD, R6, R7, R6};
+        8'd99:  calc_rom = {OP_MUL, R6, R0, R6};
+        8'd100: calc_rom = {OP_FROM, I_DD, NONE, R7};
+        8'd101: calc_rom = {OP_SUB, R7, R6, R6};
+        8'd102: calc_rom = {OP_ADD, R6, K_ONE, R6};
+        8'd103: calc_rom = {OP_RECIP, R6, NONE, R6};
+        8'd104: calc_rom = {OP_MUL, R5, R6, R5};
 
         // w = v3 q
-        8'd92: calc_rom = {OP_FROM, I_GY_RE, NONE, R7};
-        8'd93: calc_rom = {OP_FROM, I_GY_IM, NONE, R8};
-        8'd94: calc_rom = {OP_MUL, R7, R0, R7};
-        8'd95: calc_rom = {OP_MUL, R8, R0, R8};
+        8'd105: calc_rom = {OP_FROM, I_GY_RE, NONE, R7};
+        8'd106: calc_rom = {OP_FROM, I_GY_IM, NONE, R8};
+        8'd107: calc_rom = {OP_MUL, R7, R0, R7};
+        8'd108: calc_rom = {OP_MUL, R8, R0, R8};
 
         // s = r (a - q b conj(c))
-        8'd96:  calc_rom = {OP_MUL, R1, R3, R9};
-        8'd97:  calc_rom = {OP_MUL, R2, R4, R10};
-        8'd98:  calc_rom = {OP_ADD, R9, R10, R9};
-        8'd99:  calc_rom = {OP_MUL, R2, R3, R10};
-        8'd100: calc_rom = {OP_MUL, R1, R4, R11};
-        8'd101: calc_rom = {OP_SUB, R10, R11, R10};
-        8'd102: calc_rom = {OP_MUL, R9, R0, R9};
-        8'd103: calc_rom = {OP_MUL, R10, R0, R10};
-        8'd104: calc_rom = {OP_FROM, I_UD_RE, NONE, R11};
-        8'd105: calc_rom = {OP_SUB, R11, R9, R9};
-        8'd106: calc_rom = {OP_FROM, I_UD_IM, NONE, R11};
-        8'd107: calc_rom = {OP_SUB, R11, R10, R10};
-        8'd108: calc_rom = {OP_MUL, R9, R6, R9};
-        8'd109: calc_rom = {OP_MUL, R10, R6, R10};
+        8'd109: calc_rom = {OP_MUL, R1, R3, R9};
+        8'd110: calc_rom = {OP_MUL, R2, R4, R10};
+        8'd111: calc_rom = {OP_ADD, R9, R10, R9};
+        8'd112: calc_rom = {OP_MUL, R2, R3, R10};
+        8'd113: calc_rom = {OP_MUL, R1, R4, R11};
+        8'd114: calc_rom = {OP_SUB, R10, R11, R10};
+        8'd115: calc_rom = {OP_MUL, R9, R0, R9};
+        8'd116: calc_rom = {OP_MUL, R10, R0, R10};
+        8'd117: calc_rom = {OP_FROM, I_UD_RE, NONE, R11};
+        8'd118: calc_rom = {OP_SUB, R11, R9, R9};
+        8'd119: calc_rom = {OP_FROM, I_UD_IM, NONE, R11};
+        8'd120: calc_rom = {OP_SUB, R11, R10, R10};
+        8'd121: calc_rom = {OP_MUL, R9, R6, R9};
+        8'd122: calc_rom = {OP_MUL, R10, R6, R10};
 
         // w1 = v1 - b w
-        8'd110: calc_rom = {OP_MUL, R1, R7, R11};
-        8'd111: calc_rom = {OP_MUL, R2, R8, R12};
-        8'd112: calc_rom = {OP_SUB, R11, R12, R11};
-        8'd113: calc_rom = {OP_FROM, I_AG_RE, NONE, R12};
-        8'd114: calc_rom = {OP_SUB, R12, R11, R11};
-        8'd115: calc_rom = {OP_MUL, R1, R8, R12};
-        8'd116: calc_rom = {OP_MUL, R2, R7, R13};
-        8'd117: calc_rom = {OP_ADD, R12, R13, R12};
-        8'd118: calc_rom = {OP_FROM, I_AG_IM, NONE, R13};
-        8'd119: calc_rom = {OP_SUB, R13, R12, R12};
+        8'd123: calc_rom = {OP_MUL, R1, R7, R11};
+        8'd124: calc_rom = {OP_MUL, R2, R8, R12};
+        8'd125: calc_rom = {OP_SUB, R11, R12, R11};
+        8'd126: calc_rom = {OP_FROM, I_AG_RE, NONE, R12};
+        8'd127: calc_rom = {OP_SUB, R12, R11, R11};
+        8'd128: calc_rom = {OP_MUL, R1, R8, R12};
+        8'd129: calc_rom = {OP_MUL, R2, R7, R13};
+        8'd130: calc_rom = {OP_ADD, R12, R13, R12};
+        8'd131: calc_rom = {OP_FROM, I_AG_IM, NONE, R13};
+        8'd132: calc_rom = {OP_SUB, R13, R12, R12};
 
         // w2 = v2 - c w
-        8'd120: calc_rom = {OP_MUL, R3, R7, R1};
-        8'd121: calc_rom = {OP_MUL, R4, R8, R2};
-        8'd122: calc_rom = {OP_SUB, R1, R2, R1};
-        8'd123: calc_rom = {OP_FROM, I_DY_RE, NONE, R2};
-        8'd124: calc_rom = {OP_SUB, R2, R1, R1};
-        8'd125: calc_rom = {OP_MUL, R3, R8, R2};
-        8'd126: calc_rom = {OP_MUL, R4, R7, R3};
-        8'd127: calc_rom = {OP_ADD, R2, R3, R2};
-        8'd128: calc_rom = {OP_FROM, I_DY_IM, NONE, R3};
-        8'd129: calc_rom = {OP_SUB, R3, R2, R2};
+        8'd133: calc_rom = {OP_MUL, R3, R7, R1};
+        8'd134: calc_rom = {OP_MUL, R4, R8, R2};
+        8'd135: calc_rom = {OP_SUB, R1, R2, R1};
+        8'd136: calc_rom = {OP_FROM, I_DY_RE, NONE, R2};
+        8'd137: calc_rom = {OP_SUB, R2, R1, R1};
+        8'd138: calc_rom = {OP_MUL, R3, R8, R2};
+        8'd139: calc_rom = {OP_MUL, R4, R7, R3};
+        8'd140: calc_rom = {OP_ADD, R2, R3, R2};
+        8'd141: calc_rom = {OP_FROM, I_DY_IM, NONE, R3};
+        8'd142: calc_rom = {OP_SUB, R3, R2, R2};
 
         // m = w1 - s w2
-        8'd130: calc_rom = {OP_MUL, R9, R1, R3};
-        8'd131: calc_rom = {OP_MUL, R10, R2, R4};
-        8'd132: calc_rom = {OP_SUB, R3, R4, R3};
-        8'd133: calc_rom = {OP_SUB, R11, R3, R3};
-        8'd134: calc_rom = {OP_MUL, R9, R2, R4};
-        8'd135: calc_rom = {OP_MUL, R10, R1, R7};
-        8'd136: calc_rom = {OP_ADD, R4, R7, R4};
-        8'd137: calc_rom = {OP_SUB, R12, R4, R4};
+        8'd143: calc_rom = {OP_MUL, R9, R1, R3};
+        8'd144: calc_rom = {OP_MUL, R10, R2, R4};
+        8'd145: calc_rom = {OP_SUB, R3, R4, R3};
+        8'd146: calc_rom = {OP_SUB, R11, R3, R3};
+        8'd147: calc_rom = {OP_MUL, R9, R2, R4};
+        8'd148: calc_rom = {OP_MUL, R10, R1, R7};
+        8'd149: calc_rom = {OP_ADD, R4, R7, R4};
+        8'd150: calc_rom = {OP_SUB, R12, R4, R4};
 
         // n = s11 r w2 - conj(s) w1
-        8'd138: calc_rom = {OP_MUL, R9, R11, R7};
-        8'd139: calc_rom = {OP_MUL, R10, R12, R8};
-        8'd140: calc_rom = {OP_ADD, R7, R8, R7};
-        8'd141: calc_rom = {OP_MUL, R5, R1, R8};
-        8'd142: calc_rom = {OP_SUB, R8, R7, R7};
-        8'd143: calc_rom = {OP_MUL, R9, R12, R8};
-        8'd144: calc_rom = {OP_MUL, R10, R11, R13};
-        8'd145: calc_rom = {OP_SUB, R8, R13, R8};
-        8'd146: calc_rom = {OP_MUL, R5, R2, R13};
-        8'd147: calc_rom = {OP_SUB, R13, R8, R8};
+        8'd151: calc_rom = {OP_MUL, R9, R11, R7};
+        8'd152: calc_rom = {OP_MUL, R10, R12, R8};
+        8'd153: calc_rom = {OP_ADD, R7, R8, R7};
+        8'd154: calc_rom = {OP_MUL, R5, R1, R8};
+        8'd155: calc_rom = {OP_SUB, R8, R7, R7};
+        8'd156: calc_rom = {OP_MUL, R9, R12, R8};
+        8'd157: calc_rom = {OP_MUL, R10, R11, R13};
+        8'd158: calc_rom = {OP_SUB, R8, R13, R8};
+        8'd159: calc_rom = {OP_MUL, R5, R2, R13};
+        8'd160: calc_rom = {OP_SUB, R13, R8, R8};
 
         // step = -256 Re(n conj(m)) / |m|^2
-        8'd148:  calc_rom = {OP_MUL, R7, R3, R7};
-        8'd149:  calc_rom = {OP_MUL, R8, R4, R8};
-        8'd150:  calc_rom = {OP_ADD, R7, R8, R7};
-        8'd151:  calc_rom = {OP_MUL, R3, R3, R3};
-        8'd152:  calc_rom = {OP_MUL, R4, R4, R4};
-        8'd153:  calc_rom = {OP_ADD, R3, R4, R3};
-        8'd154:  calc_rom = {OP_RECIP, R3, NONE, R3};
-        8'd155:  calc_rom = {OP_MUL, R7, R3, R7};
-        8'd156:  calc_rom = {OP_MUL, R7, K_NEG_STEP_SCALE, R7};
-        8'd157:  calc_rom = {OP_TOINT, R7, NONE, D_STEP};
-        8'd158:  calc_rom = {OP_END, NONE, NONE, NONE};
+        8'd161:  calc_rom = {OP_MUL, R7, R3, R7};
+        8'd162:  calc_rom = {OP_MUL, R8, R4, R8};
+        8'd163:  calc_rom = {OP_ADD, R7, R8, R7};
+        8'd164:  calc_rom = {OP_MUL, R3, R3, R3};
+        8'd165:  calc_rom = {OP_MUL, R4, R4, R4};
+        8'd166:  calc_rom = {OP_ADD, R3, R4, R3};
+        8'd167:  calc_rom = {OP_RECIP, R3, NONE, R3};
+        8'd168:  calc_rom = {OP_MUL, R7, R3, R7};
+        8'd169:  calc_rom = {OP_MUL, R7, K_NEG_STEP_SCALE, R7};
+        8'd170:  calc_rom = {OP_TOINT, R7, NONE, D_STEP};
+        8'd171:  calc_rom = {OP_END, NONE, NONE, NONE};
         default: calc_rom = {OP_END, NONE, NONE, NONE};
       endcase
     end
@@ -606,10 +627,15 @@ module vl_cap_calc (
       calc_taps      <= {CALC_NUM_TAPS * CALC_OUT_W{1'b0}};
       calc_gi_re     <= {CALC_OUT_W{1'b0}};
       calc_gi_im     <= {CALC_OUT_W{1'b0}};
+      calc_gif_re    <= {CALC_OUT_W{1'b0}};
+      calc_gif_im    <= {CALC_OUT_W{1'b0}};
       calc_step      <= {CALC_OUT_W{1'b0}};
       calc_corr_weak <= 1'b0;
       calc_gain_low  <= 1'b0;
       calc_gain_high <= 1'b0;
+    end else if (calc_gi_take) begin
+      calc_gi_re <= calc_gif_re;
+      calc_gi_im <= calc_gif_im;
     end else if (calc_write && (calc_op == OP_TOINT)) begin
       case (calc_dst)
         D_TAP_M1: calc_taps[0*CALC_OUT_W+:CALC_OUT_W] <= calc_int_y;
@@ -619,6 +645,8 @@ module vl_cap_calc (
         D_GI_RE:  calc_gi_re <= calc_int_y;
         D_GI_IM:  calc_gi_im <= calc_int_y;
         D_STEP:   calc_step <= calc_int_y;
+        D_GIF_RE: calc_gif_re <= calc_int_y;
+        D_GIF_IM: calc_gif_im <= calc_int_y;
         default:  ;
       endcase
     end else if (calc_write && (calc_op == OP_LESS)) begin
@@ -628,6 +656,33 @@ module vl_cap_calc (
         D_GAIN_HIGH: calc_gain_high <= (calc_opnd_a[VL_FP_W-2:0] < calc_opnd_b[VL_FP_W-2:0]);
         default:     ;
       endcase
+    end
+  end
+
+  // gi against gi_f of the final y, one LSB allowed per component. The
+  // flag is registered to keep the compare off the sequence logic. The last
+  // gi_f write is one cycle ahead of the END issue, so the flag is updated
+  // on the edge that raises calc_done.
+  wire signed [CALC_OUT_W-1:0] calc_gi_re_w;
+  wire signed [CALC_OUT_W-1:0] calc_gi_im_w;
+  wire signed [CALC_OUT_W-1:0] calc_gif_re_w;
+  wire signed [CALC_OUT_W-1:0] calc_gif_im_w;
+  wire signed [  CALC_OUT_W:0] calc_gi_diff_re;
+  wire signed [  CALC_OUT_W:0] calc_gi_diff_im;
+
+  assign calc_gi_re_w = calc_gi_re;
+  assign calc_gi_im_w = calc_gi_im;
+  assign calc_gif_re_w = calc_gif_re;
+  assign calc_gif_im_w = calc_gif_im;
+  assign calc_gi_diff_re = calc_gif_re_w - calc_gi_re_w;
+  assign calc_gi_diff_im = calc_gif_im_w - calc_gi_im_w;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calc_gi_miss <= 1'b0;
+    end else begin
+      calc_gi_miss <= (calc_gi_diff_re > 1) || (calc_gi_diff_re < -1) ||
+          (calc_gi_diff_im > 1) || (calc_gi_diff_im < -1);
     end
   end
 
