@@ -383,8 +383,10 @@ Checker               Bound to          Rules
                                         bits, ``irq`` and counters
 ``vl_cap_chk``        ``vl_cap``        one capture at a time with one end, cycle and pass bounds,
                                         each delay step and the final delay from the fitted step,
-                                        the final pass last, delay range, reject reasons, results
-                                        held, window answers
+                                        the final pass last, a second final pass only after a gain
+                                        miss and at the same delay, the reported gain that of the
+                                        last final pass and within one LSB of ``gi_f``, delay
+                                        range, reject reasons, results held, window answers
 ``vl_nwt_chk``        ``vl_nwt``        one step at a time, capture reads inside the Gram phase and
                                         the recorded range, phase bounds, one candidate write per
                                         coefficient, all into the bank the sequencer named

@@ -23,6 +23,11 @@ module vl_cap_chk #(
     input logic        farrow_y_wr_en,
     input logic        cap_farrow_go,
     input logic        cap_err_go,
+    input logic        err_done,
+    input logic [15:0] calc_gi_re,
+    input logic [15:0] calc_gi_im,
+    input logic [15:0] calc_gif_re,
+    input logic [15:0] calc_gif_im,
     input logic [15:0] cap_d,
     input logic [15:0] cap_step,
     input logic [ 5:0] corr_lag
@@ -30,8 +35,10 @@ module vl_cap_chk #(
 
   // Recording and up to five passes over the capture (four fit passes and
   // the final pass) take about 6 * CAP_DEPTH cycles. The correlator,
-  // PLANT_DELAY and the binary32 programs add less than 12,288.
+  // PLANT_DELAY and the binary32 programs add less than 12,288. A second
+  // final pass and its power program add less than CAP_DEPTH + 1024.
   localparam int CHK_BOUND = 6 * CAP_DEPTH + 12288;
+  localparam int CHK_REPASS = CAP_DEPTH + 1024;
   localparam logic [3:0] CHK_REASON_MAX = 4'd6;
   localparam int CHK_PASSES = 4;
   localparam int CHK_STEP_LIMIT = 4096;  // 16 samples in Q8.8
@@ -88,8 +95,11 @@ module vl_cap_chk #(
       (cap_done || cap_reject) |=> !(cap_done || cap_reject))
   else $error("done or reject held for more than one cycle");
 
+  int chk_finals;
+
   a_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_open |-> (chk_age < CHK_BOUND))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_open |-> (chk_age < CHK_BOUND + ((chk_finals > 1) ? CHK_REPASS : 0)))
   else $error("capture ran past its cycle bound");
 
   // ---------------------------------------------------------------------------
@@ -163,8 +173,8 @@ module vl_cap_chk #(
   else $error("more than %0d fit passes, or a fit pass after the final step", CHK_PASSES);
 
   a_final_last :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_final |-> !cap_farrow_go && !cap_err_go)
-  else $error("a pass after the final pass");
+  assert property (@(posedge clk) disable iff (!rst_n) chk_final |-> !cap_farrow_go)
+  else $error("a fit pass after the final pass");
 
   a_final_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -205,10 +215,83 @@ module vl_cap_chk #(
         chk_t
     );
 
+  // ---------------------------------------------------------------------------
+  // Gain of the final y
+  // ---------------------------------------------------------------------------
+  // Each final pass keeps its gi until its error sum is done. A second final
+  // pass follows only when gi_f of the first misses that pass's gi by more
+  // than one LSB in a component, and it runs at the same delay with gi taken
+  // from gi_f. An accepted capture reports the gi of its last final pass,
+  // within one LSB of gi_f of that pass.
+  logic        chk_error_run;
+  logic [31:0] chk_gi_pass;
+  logic [31:0] chk_gi;
+  logic        chk_gi_close;
+  logic        chk_close_re;
+  logic        chk_close_im;
+  int          chk_delay_seen;
+  int          chk_delay_final;
+
+  function automatic logic chk_near(logic [15:0] value, logic [15:0] reference);
+    int diff;
+    diff = int'($signed(value)) - int'($signed(reference));
+    return (diff <= 1) && (diff >= -1);
+  endfunction
+
+  assign chk_gi = {calc_gi_im, calc_gi_re};
+  assign chk_close_re = chk_near(calc_gif_re, chk_gi_pass[15:0]);
+  assign chk_close_im = chk_near(calc_gif_im, chk_gi_pass[31:16]);
+  assign chk_gi_close = chk_close_re && chk_close_im;
+  assign chk_delay_seen = int'($signed(cap_delay));
+  assign chk_delay_final = int'($signed(chk_d_final));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || seq_cap_start) begin
+      chk_finals    <= 0;
+      chk_error_run <= 1'b0;
+    end else begin
+      if (cap_err_go) begin
+        chk_finals    <= chk_finals + 1;
+        chk_error_run <= 1'b1;
+        chk_gi_pass   <= chk_gi;
+      end else if (err_done) begin
+        chk_error_run <= 1'b0;
+      end
+    end
+  end
+
+  a_gi_held :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_error_run |-> (chk_gi == chk_gi_pass))
+  else $error("gi changed during a final pass");
+
+  a_final_again :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cap_err_go && chk_final) |->
+      ((chk_finals == 1) && !chk_gi_close && (chk_gi == {calc_gif_im, calc_gif_re}) &&
+       (cap_d == chk_d_final)))
+  else
+    $error(
+        "another final pass with gi %08x after gi_f %04x %04x, at delay %0d",
+        chk_gi,
+        calc_gif_im,
+        calc_gif_re,
+        chk_d_now
+    );
+
   a_done_final :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cap_done |-> chk_final && (cap_delay == chk_d_final))
-  else $error("accepted capture without a final pass at the reported delay");
+      cap_done |-> chk_final && (cap_delay == chk_d_final) && (cap_ginv == chk_gi_pass) &&
+      chk_gi_close)
+  else
+    $error(
+        "accepted capture at %0d with gi %08x, last final pass at %0d with gi %08x, gi_f %04x %04x",
+        chk_delay_seen,
+        cap_ginv,
+        chk_delay_final,
+        chk_gi_pass,
+        calc_gif_im,
+        calc_gif_re
+    );
 
   int chk_reach;
 
