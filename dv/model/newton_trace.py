@@ -26,7 +26,7 @@ STATE_COMMIT_SHIFT = 5
 MU_MASK = 0xFFFF
 MARGIN_SHIFT = 16
 SHOWN_COEFFICIENTS = 4
-# gi is formed from the gain at d_f, a first-order estimate (section 7.2)
+# gi is held within one LSB of gi_f, a binary32 evaluation of P/Ag of the final y (section 7.2)
 GINV_TOLERANCE = 1
 
 
@@ -133,7 +133,7 @@ def check_point(segment, params, readback, point, previous, result):
                             "final y" % (where, *gi, GINV_TOLERANCE, *exact_gi))
     else:
         result.faults.append((point.edge, "ADP_GINV at %s seen (%d, %d), %d LSB from P/Ag (%d, %d) "
-                              "of the final y, where the first-order gain at d_f allows %d LSB "
+                              "of the final y, where the check against gi_f allows %d LSB "
                               "per component" % (where, *gi, offset, *exact_gi, GINV_TOLERANCE)))
     source = "the check point at edge %d" % point.edge
     delay = readback.last_read(ADDR_ADP_DELAY, point.edge, previous)

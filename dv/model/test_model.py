@@ -620,8 +620,8 @@ def test_step_check_point_takes_a_gain_inverse_one_lsb_off(tmp_path, capsys, gi_
     assert "within 1 LSB of P/Ag" in capsys.readouterr().out
 
 
-# The gain at d_f is a first-order estimate that may leave gi one LSB from P/Ag of the final
-# y, so a wrong gi is first seen two LSB off.
+# gi is held within one LSB of a binary32 P/Ag of the final y, so a wrong gi is first seen
+# two LSB off.
 @pytest.mark.parametrize("gi_offset", [(2, 0), (0, -2), (1, 2)])
 def test_step_check_point_finds_a_wrong_gain_inverse(tmp_path, capsys, gi_offset):
     assert check_trace.main([step_trace(tmp_path, gi_offset=gi_offset)]) == 1
