@@ -721,12 +721,12 @@ repeat until the delay settles.
    error power therefore measures the coefficient set at the fitted delay
    rather than the residual of the last step. The pass also forms ``Ag`` of
    the final ``y``, and ``gi_f``, the inverse of ``Ag/P`` evaluated and
-   stored as ``gi``. The first-order ``G`` is close for a signal with little
-   power near half the sample rate, but not for a white one. When ``gi_f``
-   differs from ``gi`` by more than one LSB in either component, ``gi``
-   takes the value ``gi_f`` and one more pass over the final ``y`` forms the
-   error and powers again. The ``gi`` reported is therefore within one LSB
-   of ``P/Ag`` of the final ``y``.
+   stored as ``gi``. The first-order ``G`` comes within a few LSB of that
+   gain for a signal with little power near half the sample rate, and about
+   1 % from it for a white one. When ``gi_f`` differs from ``gi`` by more
+   than one LSB in either component, ``gi`` takes the value ``gi_f`` and one
+   more pass over the final ``y`` forms the error and powers again. The
+   ``gi`` reported is therefore within one LSB of ``gi_f``.
 
 The fit sums are listed below, each over ``n = 8 .. CAP_DEPTH+7``.
 

@@ -4,7 +4,9 @@
 # =============================================================================
 
 import argparse
+import math
 import sys
+from fractions import Fraction
 
 import numpy as np
 
@@ -75,8 +77,13 @@ def powers(u_i, u_q, e_i, e_q):
 # -----------------------------------------------------------------------------
 # Gain inverse of an accepted capture
 # -----------------------------------------------------------------------------
-def gain_inverse(u_i, u_q, y_i, y_q):
-    """gi = 1/G = P/Ag over the processing range in Q2.14, or None when Ag is zero."""
+# A binary32 evaluation of P/Ag lies within about 0.01 LSB of the exact value,
+# so only an exact value this close to a half can round either way.
+GINV_TIE_WINDOW = Fraction(1, 64)
+
+
+def gain_inverse_fractions(u_i, u_q, y_i, y_q):
+    """Exact P/Ag over the processing range in LSB of Q2.14, or None when Ag is zero."""
     body = slice(HISTORY, None)
     u_i, u_q, y_i, y_q = (np.asarray(part, dtype=np.int64)[body] for part in (u_i, u_q, y_i, y_q))
     power = int(np.sum(u_i * u_i + u_q * u_q))
@@ -85,11 +92,34 @@ def gain_inverse(u_i, u_q, y_i, y_q):
     magnitude = ag_re * ag_re + ag_im * ag_im
     if magnitude == 0:
         return None
-    parts = []
-    for numerator in (GINV_ONE * power * ag_re, -GINV_ONE * power * ag_im):
-        whole = (2 * numerator + magnitude) // (2 * magnitude)
-        parts.append(min(max(whole, GINV_MIN), GINV_MAX))
-    return tuple(parts)
+    return tuple(Fraction(GINV_ONE * power * part, magnitude) for part in (ag_re, -ag_im))
+
+
+def saturate_gi(whole):
+    return min(max(whole, GINV_MIN), GINV_MAX)
+
+
+def gain_inverse(u_i, u_q, y_i, y_q):
+    """gi = 1/G = P/Ag over the processing range in Q2.14, or None when Ag is zero."""
+    exact = gain_inverse_fractions(u_i, u_q, y_i, y_q)
+    if exact is None:
+        return None
+    return tuple(saturate_gi(math.floor(part + Fraction(1, 2))) for part in exact)
+
+
+def gain_inverse_choices(u_i, u_q, y_i, y_q):
+    """Per component, the values a binary32 evaluation of P/Ag can round to, or None."""
+    exact = gain_inverse_fractions(u_i, u_q, y_i, y_q)
+    if exact is None:
+        return None
+    choices = []
+    for part in exact:
+        low = math.floor(part)
+        if abs(part - low - Fraction(1, 2)) < GINV_TIE_WINDOW:
+            choices.append((saturate_gi(low), saturate_gi(low + 1)))
+        else:
+            choices.append((saturate_gi(math.floor(part + Fraction(1, 2))),))
+    return tuple(choices)
 
 
 # -----------------------------------------------------------------------------

@@ -8,7 +8,7 @@ import alignment
 from adaptation import judge
 from newton_ref import (
     HISTORY, TARGET_DB, StepCheck, StepError, binary32_bits, candidate, from_binary32,
-    gain_inverse, to_signed,
+    gain_inverse, gain_inverse_choices, to_signed,
 )
 from readback import MEMORY_ALIGNED, MEMORY_RAW, MEMORY_U, Readback
 from registers import (
@@ -26,7 +26,8 @@ STATE_COMMIT_SHIFT = 5
 MU_MASK = 0xFFFF
 MARGIN_SHIFT = 16
 SHOWN_COEFFICIENTS = 4
-# gi is held within one LSB of gi_f, a binary32 evaluation of P/Ag of the final y (section 7.2)
+# gi is held within one LSB of gi_f, a binary32 evaluation of P/Ag of the final y rounded
+# to Q2.14 (section 7.2), which can round an exact value next to a half either way
 GINV_TOLERANCE = 1
 
 
@@ -123,11 +124,12 @@ def check_point(segment, params, readback, point, previous, result):
 
     gi = (to_signed(ginv, 16), to_signed(ginv >> 16, 16))
     exact_gi = gain_inverse(*u, *y)
+    choices = gain_inverse_choices(*u, *y)
     if exact_gi is None:
         result.uncovered.append((point.edge, "check point %s: Ag is zero, so gi is undefined"
                                  % where))
         return unknown(RESULTS, "gi undefined at edge %d" % point.edge), None
-    offset = max(abs(seen - exact) for seen, exact in zip(gi, exact_gi))
+    offset = max(min(abs(seen - value) for value in values) for seen, values in zip(gi, choices))
     if offset <= GINV_TOLERANCE:
         result.lines.append("NEWTON %s: ADP_GINV (%d, %d) within %d LSB of P/Ag (%d, %d) of the "
                             "final y" % (where, *gi, GINV_TOLERANCE, *exact_gi))

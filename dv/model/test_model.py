@@ -612,6 +612,9 @@ def test_gain_inverse_is_rounded_and_saturated():
     assert newton_ref.gain_inverse(*capture([400, -400], [200, -200])) == (32767, 0)
     assert newton_ref.gain_inverse(*capture([400, -400], [-190, 190])) == (-32768, 0)
     assert newton_ref.gain_inverse(*capture([400], [0])) is None
+    # binary32 can round the tie of 1.5 either way, but 7021.71 only up
+    assert newton_ref.gain_inverse_choices(*ties) == ((1, 2), (0,))
+    assert newton_ref.gain_inverse_choices(*capture([3], [7])) == ((7022,), (0,))
 
 
 @pytest.mark.parametrize("gi_offset", [(1, 0), (0, -1), (-1, 1)])
