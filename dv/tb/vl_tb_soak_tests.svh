@@ -53,6 +53,7 @@
   int        soak_underflows_cleared;
   bit [31:0] soak_counts[NUM_COUNTERS];
   int        soak_trials;
+  int        soak_engine_stops;
 
   // kinds still to come once each
   soak_event_e soak_order[$];
@@ -264,14 +265,17 @@
 
   // Host sets go in only while the engine is idle. With ADAPT_EN set both
   // the write and the swap must be refused. Outside the trial phase the
-  // engine is then stopped and the set loaded over the banks it wrote.
+  // engine is then stopped, always the first time and then at random, and
+  // the set loaded over the banks it wrote.
   task soak_host_set(bit keep_engine = 1'b0);
     if (ctrl[CTRL_ADAPT_EN]) begin
       reg_write_refused(coef_addr(test_rng.below(2), 1 + test_rng.below(dpd_order),
                                   test_rng.below(dpd_memory)), test_rng.word(), 4'hF,
                         "ADAPT_EN set");
       reg_write_refused(REG_CMD, 32'h1 << CMD_SWAP, 4'hF, "ADAPT_EN set");
-      if (keep_engine || !test_rng.chance(500)) return;
+      if (keep_engine) return;
+      if (!test_rng.chance(500) && soak_engine_stops > 0) return;
+      soak_engine_stops++;
       soak_adapt();
       if (finished) return;
       cover_hit("soak host set after the engine stopped");
