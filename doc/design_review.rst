@@ -69,8 +69,7 @@ DR-14   Target measurements need millions of cycles,  low        ``make test`` r
         too long for CI                                          separate target runs the full measurements      ``iter_cycles``, ``adapt_fresh_full``,
                                                                                                                  ``fsc_papr_long`` and six more).
                                                                                                                  ``fsc_papr_long`` to ``fsc_papr_long3``
-                                                                                                                 and ``iter_cycles_passes`` fail and are
-                                                                                                                 known failures (R4-9, R4-11)
+                                                                                                                 fail and are known failures (R4-9)
 ======  ============================================  =========  ==============================================  ==========================================
 
 2. Second review
@@ -201,12 +200,11 @@ R4-10   A step of 0.5 left the weakly excited         medium     ``MU`` resets t
                                                                                                                  drift)
 R4-11   Four-pass captures and a rollback took        high       After a rollback the kept step is written       ``iter_cycles``, ``iter_cycles_short``,
         276,348 cycles between ``ITER`` advances                 again with the new ``h``, without a capture or  ``vl_nwt_tb`` (``kept_step``).
-                                                                 solve (section 7.5)                             ``iter_cycles_passes`` is a known failure,
-                                                                                                                 because 2 of 26 reference captures end
-                                                                                                                 after one pass, though every interval
-                                                                                                                 stayed within 243,609 cycles. A rejected
-                                                                                                                 capture or a repeated pair can still take
-                                                                                                                 an iteration past 250,000 (262,165 seen)
+                                                                 solve (section 7.5)                             ``iter_cycles_passes`` (every interval
+                                                                                                                 within 229,486 cycles with four-pass
+                                                                                                                 captures). A rejected capture or a
+                                                                                                                 repeated pair can still take an iteration
+                                                                                                                 past 250,000 (262,165 seen)
 R4-12   The iteration time left out the wait for a    low        Measured between successive ``ITER`` advances,  ``iter_cycles``, ``iter_cycles_short``.
         capture slot                                             waits included, and failed past 250,000         The first advance after ``ADAPT_EN`` is
                                                                                                                  recorded but not judged, and with
@@ -315,4 +313,55 @@ R5-16   The layout of ``vl_fsc`` missed WC setup by   medium     The frequencies
         (``make pnr PNR_RUNS=vl_fsc-default``)                   constant through a job, so no tap changes, and
                                                                  the assertion ``a_syn_set_stable`` of
                                                                  ``vl_fsc_chk`` checks that
+======  ============================================  =========  ==============================================  ==========================================
+
+6. Review of release 1.0
+========================
+
+Directed cases at full scale and at the edges of the fair-share rules, a
+double-precision check of the reported error powers, a reading of the unit
+constraints and a reading of the test runner found the cases below. R6-2,
+R6-3 and R6-4 change the behaviour at the ports, as sections 5.1 and 7.2 of
+the interface specification now state.
+
+======  ============================================  =========  ==============================================  ==========================================
+ID      Failing case                                  Severity   Fix                                             Test or run
+======  ============================================  =========  ==============================================  ==========================================
+R6-1    An actuator term of two full-scale products,  high       Each term is held in 24 bits and the adder      ``act_full_scale``, ``act_full_scale_max``
+        ``(-32768)^2`` each, wrapped in its 23-bit               tree widened by one bit. Every other sum of
+        register, so ``t_im`` of ``2^22`` left the               two 16x16 products was read for the same bound
+        DAC at -32768 instead of 32767                           and holds its full width
+R6-2    Alignment ended with the ``y`` of a pass      high       The last step gives the final delay, the gain   ``adapt_align``, ``adapt_align_narrow``
+        whose step was up to 4/256 sample, so ``E``              is moved there to first order and checked       (every ``E`` within 1 % of a
+        measured the residual delay (up to 20 times              against the final ``y``, and ``E`` is formed    double-precision fit), ``iter_cycles``,
+        the error of the set on four carriers) and a             in a final interpolation pass at that delay     ``adapt_solve``
+        trial with 12 times the reference error was              (section 7.2)
+        accepted
+R6-3    The first-order gain at the final delay of a  medium     The final pass forms ``gi_f`` from the final    ``adapt_solve``, the bound checker of the
+        white input was about 1 % off the gain of                ``y``, and a miss of more than one LSB takes    capture unit
+        the final ``y`` (``ADP_GINV`` 183 LSB from               ``gi_f`` and forms the error again in one more
+        ``P/Ag``)                                                pass
+R6-4    A carrier kept with a weight of zero by a     high       Kept carriers whose weights sum to zero are     ``fsc_zero_weight``
+        commit left every weight zero, so the pulse              seeded from their budgets like new ones
+        was a bare impulse that spread cancellation              (section 5.1)
+        noise over the whole band
+R6-5    The offset bound checker held a new           low        The bound is dropped in the cycle of the        ``fsc_offset_write``
+        ``THRESH`` or a lowered ``THR_MAX`` to the               change
+        bound of the last raise in the cycle of the
+        write, and stopped legal runs
+R6-6    The same checker took up its bound again      low        The bound is taken up only from a raise judged  ``fsc_offset_hold``
+        after a raise judged on the held threshold               on the ``THRESH`` and ``THR_MAX`` in force
+        of an evaluation pair, older than ``THRESH``
+R6-7    The unit ``rst_n`` was a false path, so       medium     The unit ``rst_n`` takes the input delays of    ``make pnr`` (recovery and removal at WC
+        recovery and removal of the reset flops were             every other input, recovery and removal are     and BC)
+        timed nowhere                                            timed from the repair after global placement
+                                                                 on, and the layout report gives their slacks.
+                                                                 Only the chip pin stays a false path
+R6-8    The layout of ``vl_fsc`` with the reset       medium     Both sums are saturated before the select       ``make pnr``, the fair-share tests
+        timed missed WC setup by 17.1 ps, because
+        synthesis shared one adder of ``THRESH + O``
+        behind the late update select
+R6-9    A test listed as a known failure passed CI    high       A listed test counts as known only when the     ``make test``, ``make targets``, a listed
+        whatever made it fail, a model mismatch, an              targets it misses are exactly those its line    test failed by hand for three other causes
+        assertion or a time-out included                         names (test plan, section 4.7)
 ======  ============================================  =========  ==============================================  ==========================================
