@@ -1809,9 +1809,8 @@ The proofs leave out the following:
 9. Layout and equivalence
 =========================
 
-``make synth`` counts 754,817 cells in the full-size design of the release
-RTL. A design
-past 40,000 cells is laid out unit by unit or at reduced sizes, so ``make
+``make synth`` counts 754,878 cells in the full-size design of the current
+RTL. A design past 40,000 cells is laid out unit by unit or at reduced sizes, so ``make
 pnr`` lays it out unit by unit. Every unit is synthesized at the slow
 corner on its own, placed and routed by the stock OpenROAD flow on ASAP7 with
 the macros of the platform, and its routed netlist is proved equal to its
@@ -1920,15 +1919,15 @@ of the synthesized netlist and the start-from-X check are separate targets
 
 The cells, area, slacks and equivalence result of each unit are given with
 the measured results ("Villarrica-DPD", section 4). One ``make pnr`` call on
-a clean clone of the release RTL (``PNR_PARALLEL=3``, ``JOBS=2``) laid out
-all eight units in 39 minutes. Every unit met setup and hold, routed with
-no DRC violation and was proved equal to its RTL, but that run timed no
-recovery or removal check. The smallest margins are those of ``vl_fsc``,
-+28.0 ps of WC setup and +6.4 ps of BC hold. An earlier layout of
-``vl_fsc`` had missed WC setup by 17.0 ps on the path from the frequency
-words of the register unit through the carrier select of the pulse
-synthesis to its phase accumulators, which the synthesis now cuts by taking
-its carrier set into flops at the start of a job (design review, R5-16).
+a clean clone of the current RTL (``PNR_PARALLEL=4``, ``JOBS=2``) laid out
+all eight units in 8 minutes. Every unit met setup, hold, recovery and
+removal at both corners, routed with no DRC violation and was proved equal
+to its RTL. The smallest margins are +52.4 ps of WC setup (``vl_fsc``),
++5.2 ps of BC hold (``vl_cap``) and +35.9 ps of BC removal (``vl_seq``). A
+layout of ``vl_fsc`` with the reset timed had missed WC setup by 17.1 ps on
+the path from ``seq_commit_pending`` into the threshold of the loaded CFR
+context, which the RTL now cuts by saturating both threshold sums before the
+update select (design review, R6-8).
 
 10. Mutants
 ===========
