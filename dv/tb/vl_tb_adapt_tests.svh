@@ -944,18 +944,69 @@
   // ==========================================================================
   // iter_cycles: edges between successive ITER advances, waits included
   // ==========================================================================
+  // White Gaussian input looped every WHITE_LENGTH slots, so that every
+  // capture records the same samples. CFR stays off.
+  task white_setup(int slots, int cycles, real latency);
+    shortint stream_i[];
+    shortint stream_q[];
+    real     peak;
+    load_gaussian(WHITE_LENGTH, WHITE_RMS * 32768.0);
+    stream_i = source.stream_i;
+    stream_q = source.stream_q;
+    peak = peak_amplitude(stream_i, stream_q, PEAK_PROBABILITY);
+    plant.set_peak_level(peak);
+    plant.receiver.set_latency(latency);
+    plant.enabled = 1'b1;
+    long_run = 1'b1;
+
+    trace.param_int("slots", slots);
+    if (!$test$plusargs("MAX_CYCLES=")) max_cycles = cycles;
+    release_reset(6);
+    plant.describe();
+    tb_note($sformatf("white Gaussian input, rms %0.4f, 1e-4 peak %0.4f, period %0d", WHITE_RMS,
+                      peak, WHITE_LENGTH));
+    reg_write(REG_FRAME, 32'(FRAME_LOG2_DEFAULT));
+  endtask
+
+  // A read first times a transfer with no idle cycle, as in adapt_sample
+  task adapt_enable_at(int target, bit continuous);
+    int        called;
+    int        lead;
+    bit [31:0] value;
+    run_until(target - 4 * STATE_POLL);
+    called = edge_now();
+    master.skip_idle = 1'b1;
+    reg_read(REG_ID, value);
+    lead = master.done_edge - called;
+    run_until(target - lead);
+    master.skip_idle = 1'b1;
+    adapt_enable(continuous);
+    if (master.done_edge != target)
+      tb_error($sformatf("ADAPT_EN write completed at edge %0d, wanted %0d", master.done_edge,
+                         target));
+  endtask
+
   // The eight-carrier composite runs at the reset frame length, where each
   // capture waits longest for its frame start. +LATENCY moves the receiver
   // latency, which with +PLANT_DELAY sets the delay the alignment starts from.
+  // +NARROW sends one carrier and +WHITE white Gaussian input instead.
+  // +INTERVALS=0 ends the test at the first advance.
   task test_iter_cycles();
     vl_carrier carriers[$];
     int        intervals = ITER_INTERVALS;
     real       latency = PLANT_LATENCY;
+    bit        narrow = $test$plusargs("NARROW");
+    bit        white = $test$plusargs("WHITE");
+    int        frame_length = 1 << FRAME_LOG2_DEFAULT;
     int        delay_setting;
     int        iter_seen;
     int        iter_now;
     int        advance_edge = -1;
     int        enable_edge;
+    int        enable_frame;
+    int        gram_frame = -1;
+    int        first_advance;
+    int        targets_missed = 0;
     int        deadline;
     int        measured = 0;
     int        longest = 0;
@@ -971,11 +1022,14 @@
     void'($value$plusargs("NARROW_MHZ=%f", narrow_mhz));
     void'($value$plusargs("NARROW_CLASS=%d", narrow_class));
     if ($value$plusargs("PLANT_DELAY=%d", delay_setting)) plant_delay = delay_setting;
-    if ($test$plusargs("NARROW")) begin
+    if (narrow) begin
       vl_carrier carrier = new(narrow_mhz, narrow_class, 1'b0, 3277);
       carriers.push_back(carrier);
       fresh_setup(carriers, (intervals + 2) * ITERATION_BUDGET / 2,
                   (intervals + 2) * ITERATION_TIMEOUT, 0, NARROW_SPAN, FRAME_LOG2_DEFAULT, latency);
+    end else if (white) begin
+      white_setup((intervals + 2) * ITERATION_BUDGET / 2, (intervals + 2) * ITERATION_TIMEOUT,
+                  latency);
     end else begin
       composite_carriers(carriers);
       fresh_setup(carriers, (intervals + 2) * ITERATION_BUDGET / 2,
@@ -984,22 +1038,35 @@
     end
     if ($value$plusargs("RX_NOISE=%f", noise)) plant.receiver.noise_lsb = noise;
     if (plant_delay != PLANT_DELAY_RESET) reg_write(REG_CAP_CFG, 32'(plant_delay));
-    run_until(edge_now() + 2 * (1 << FRAME_LOG2_DEFAULT));
-    adapt_enable(1'b1);
+
+    // Runs that measure intervals settle for one frame first. The four-pass
+    // captures of iter_cycles_passes depend on the frame starts this gives.
+    if (intervals > 0) run_until(edge_now() + frame_length);
+
+    // ADAPT_EN completes one edge after a frame start, too late for that
+    // frame start, so the Gram capture waits a whole frame. With no interval
+    // to measure the engine stops after its first iteration.
+    enable_frame = ((edge_now() + 4 * STATE_POLL) / frame_length + 1) * frame_length;
+    adapt_enable_at(enable_frame + ENABLE_AFTER_FRAME, intervals > 0);
     enable_edge = master.done_edge;
     read_count(CNT_ITER, iter_seen);
     foreach (engine_time[state]) engine_time[state] = 0;
     deadline = edge_now() + (intervals + 2) * ITERATION_TIMEOUT;
 
-    // ITER is read after every STATE poll, so an advance is seen within one poll
-    while (measured < intervals && error_count == 0) begin
+    // ITER is read after every STATE poll, so an advance is seen within one poll.
+    // A late first advance still leaves the intervals to be judged.
+    while ((advance_edge < 0 || measured < intervals) && error_count == targets_missed) begin
       if (edge_now() > deadline) begin
-        end_test($sformatf("iter_cycles: %0d of %0d intervals by edge %0d", measured, intervals,
-                           deadline));
+        if (advance_edge < 0) end_test($sformatf("iter_cycles: no ITER advance by edge %0d",
+                                                 deadline));
+        else end_test($sformatf("iter_cycles: %0d of %0d intervals by edge %0d", measured,
+                                intervals, deadline));
         return;
       end
       run_slots(STATE_POLL);
       poll_state();
+      if (gram_frame < 0 && engine == ENGINE_CAPTURE)
+        gram_frame = ((engine_entry_edge + frame_length / 2) / frame_length) * frame_length;
       read_count(CNT_ITER, iter_now);
       if (iter_now == iter_seen) continue;
       if (iter_now != iter_seen + 1)
@@ -1013,8 +1080,18 @@
       aligns_seen = align_spans.size();
       captures_seen = capture_spans.size();
       if (advance_edge < 0) begin
-        figure("iter_first", $sformatf("%0d edges from the ADAPT_EN write,%s",
-                                       master.done_edge - enable_edge, spans));
+        first_advance = master.done_edge - enable_edge;
+        figure("iter_first", $sformatf(
+               "%0d edges from the ADAPT_EN write at frame start %0d + %0d, Gram capture of frame start %0d,%s",
+               first_advance, enable_frame, ENABLE_AFTER_FRAME, gram_frame, spans));
+        if (gram_frame == enable_frame)
+          tb_error($sformatf("ADAPT_EN written at edge %0d took the capture of frame start %0d, so the wait measured is not the longest",
+                             enable_edge, enable_frame));
+        if (first_advance > FIRST_ITERATION_BUDGET) begin
+          targets_missed++;
+          tb_error($sformatf("target iter_first missed: %0d edges from the ADAPT_EN write to the first ITER advance, limit %0d",
+                             first_advance, FIRST_ITERATION_BUDGET));
+        end
         foreach (engine_time[state]) engine_time[state] = 0;
       end else begin
         int interval = master.done_edge - advance_edge;
