@@ -857,14 +857,28 @@ Test                    Stimulus and checks
                         ``adapt_fresh_long`` runs 16 trials before the drift (``+TRIALS=16``).
 ``iter_cycles``         The same composite with both CFR passes and fresh symbols, at the reset
                         frame length of 32,768 slots, where a capture waits longest for its
-                        frame start. ``ITER`` is read after every ``STATE`` poll, and every
-                        interval between two successive advances, waits for a capture slot
-                        included, must not exceed 250,000 edges. The time from the ``ADAPT_EN``
-                        write to the first advance is written as a figure and not judged, as are
-                        the time in each ``ENGINE`` state and the length of every alignment
-                        (state 3) and of every reference and evaluation capture. ``+INTERVALS``
-                        sets the number of intervals, 12 here and 2 in ``iter_cycles_short`` of
-                        ``make test``.
+                        frame start. ``ADAPT_EN`` is written to complete one edge after a frame
+                        start, which makes the wait for the Gram capture a whole frame, and the
+                        test fails if the capture takes that frame start. ``ITER`` is read after
+                        every ``STATE`` poll. The first advance must come within 295,892 edges
+                        of the ``ADAPT_EN`` write, and every later interval between two
+                        successive advances, waits for a capture slot included, must not exceed
+                        250,000 edges. A late first advance does not end the run, so the
+                        intervals are still judged. The time in each ``ENGINE`` state and the
+                        length of every alignment (state 3) and of every reference and
+                        evaluation capture are written as figures. ``+INTERVALS`` sets the
+                        number of intervals, 12 here and 2 in ``iter_cycles_short`` of
+                        ``make test``. With ``+INTERVALS=0`` ``ADAPT_CONT`` is left clear and
+                        the test ends at the first advance. ``+WHITE`` sends white Gaussian
+                        input of 0.16 of full scale rms instead, looped every 8,192 slots so
+                        that every capture records the same samples, with CFR off. The
+                        first-order gain of a white input misses the gain of the final ``y`` by
+                        about 1 % (interface specification, section 7.2), so its captures run
+                        the second final pass. ``iter_first_white`` of ``make test`` runs it
+                        with ``+INTERVALS=0`` at a receiver latency of 130.07 samples, where
+                        every capture of its seed also runs all four passes. Near half a sample
+                        of fractional delay the captures of a white input are rejected (CORR or
+                        GAIN), so the latency is kept near a whole sample.
 ``iter_cycles_passes``  As ``iter_cycles``, with one 4.8 Msym/s carrier at 130 MHz instead of the
                         composite (``+NARROW``). Beyond 120 MHz the central difference ``du``
                         carries the envelope slope of such a carrier with a negative weight, so
@@ -873,7 +887,8 @@ Test                    Stimulus and checks
                         sample, which ends the alignment. With ``+FOUR_PASSES`` every alignment
                         and every reference and evaluation capture must last as long as the
                         others of its kind, within 64 edges. Every capture of the last run took
-                        four passes (34,340 to 34,380 edges).
+                        four passes (34,340 to 34,380 edges). ``iter_first_passes`` of
+                        ``make test`` runs it on another seed with ``+INTERVALS=0``.
 ======================  ==========================================================================
 
 4.2 Fair-share tests
