@@ -1155,13 +1155,34 @@
     return ((engine_entry_edge + frame_length / 2) / frame_length) * frame_length;
   endfunction
 
+  // Edges from a call with no idle cycle to the end of its transfer, read
+  // with one transfer as in adapt_collide
+  task measure_call_lead(output int lead);
+    int        called = edge_now();
+    bit [31:0] value;
+    master.skip_idle = 1'b1;
+    reg_read(REG_ID, value);
+    lead = master.done_edge - called;
+  endtask
+
+  // One transfer with no idle cycle that must complete at edge target
+  task transfer_at(bit write, bit [11:0] addr, bit [31:0] data, int target, int lead,
+                   string what, output bit [31:0] value);
+    value = data;
+    run_until(target - lead);
+    master.skip_idle = 1'b1;
+    if (write) reg_write(addr, data);
+    else reg_read(addr, value);
+    if (master.done_edge != target)
+      tb_error($sformatf("%s: %s of %03x completed at edge %0d, wanted %0d", what,
+                         write ? "write" : "read", addr, master.done_edge, target));
+  endtask
+
   // One STEP_ONLY iteration enabled half a frame before frame start F, and a
-  // CAP_QUAL write that completes at edge F + CAP_SAMPLE_EDGE + offset. A read
-  // first times a transfer with no idle cycle, as in adapt_collide.
+  // CAP_QUAL write that completes at edge F + CAP_SAMPLE_EDGE + offset
   task qual_write_at(bit [31:0] qual, int offset, string what, output int frame);
     int        frame_length = 1 << frame_log2;
     int        target;
-    int        called;
     int        lead;
     int        written;
     bit [31:0] value;
@@ -1170,17 +1191,9 @@
     run_until(frame - frame_length / 2);
     adapt_enable(1'b0, 1'b1);
     run_until(frame - frame_length / 4);
-    called = edge_now();
-    master.skip_idle = 1'b1;
-    reg_read(REG_ID, value);
-    lead = master.done_edge - called;
-    run_until(target - lead);
-    master.skip_idle = 1'b1;
-    reg_write(REG_CAP_QUAL, qual);
+    measure_call_lead(lead);
+    transfer_at(1'b1, REG_CAP_QUAL, qual, target, lead, what, value);
     written = master.done_edge;
-    if (written != target)
-      tb_error($sformatf("%s: CAP_QUAL write completed at edge %0d, wanted %0d", what, written,
-                         target));
     poll_state();
     figure({"sample ", what}, $sformatf("CAP_QUAL %08x written at edge %0d, frame start %0d + %0d",
                                         qual, written, frame, written - frame));
@@ -1271,3 +1284,259 @@
     if (other != other_before) tb_error("captures rejected for a reason other than GAIN");
   endtask
 
+  // ==========================================================================
+  // adapt_cfg_edge: PLANT_DELAY written at its sampling edge, seen in STATE
+  // ==========================================================================
+  localparam int  EDGE_FRAME_LOG2    = 10;
+  localparam int  EDGE_NOISE_LENGTH  = 8192;    // samples, looped
+  localparam real EDGE_NOISE_BAND    = 0.2;     // of the sample rate, centred on zero
+  localparam real EDGE_NOISE_RMS     = 3000.0;  // LSB
+  localparam int  EDGE_MAX_CYCLES    = 800000;
+  localparam int  EDGE_TAKEN         = 1;       // port value taken at the edge ending its cycle
+  localparam int  EDGE_READ_SAMPLE   = 2;       // first access cycle starts two edges before the end
+  localparam int  EDGE_READ_SPACING  = 3;       // edges between back-to-back reads
+  localparam int  EDGE_POLL_READS    = 16;      // reads each side of the expected change
+  localparam int  EDGE_PHASES        = 2;
+  localparam int  EDGE_RAW_ENDS      = 4;       // raw samples read at each end of the memory
+  localparam int  EDGE_CASES         = 4;
+  localparam int  EDGE_NO_WRITE      = -1;
+  localparam int  EDGE_UNSEEN        = -1000000;
+
+  // With the receiver latency of 130.4 the delays 116, 128 and 140 give d of
+  // 14.4, 2.4 and -9.6, inside the lag range.
+  localparam int  EDGE_WRITTEN[EDGE_CASES]  = '{140, 116, 140, EDGE_NO_WRITE};
+  localparam int  EDGE_WRITE_AT[EDGE_CASES] = '{400, 400, 401, 400};   // edges after F
+
+  function string cfg_edge_name(int index);
+    if (EDGE_WRITTEN[index] == EDGE_NO_WRITE) return "no CAP_CFG write";
+    return $sformatf("CAP_CFG %0d at F+%0d", EDGE_WRITTEN[index], EDGE_WRITE_AT[index]);
+  endfunction
+
+  // A write completing before the sampling edge F + 401 applies to the capture
+  function int cfg_edge_used(int index);
+    if (EDGE_WRITTEN[index] != EDGE_NO_WRITE && EDGE_WRITE_AT[index] < CAP_SAMPLE_EDGE)
+      return EDGE_WRITTEN[index];
+    return PLANT_DELAY_RESET;
+  endfunction
+
+  // u[0] enters the actuator in the cycle from edge F + 400, and f[j] is the
+  // ADC value of the cycle 81 + PLANT_DELAY - 40 + j cycles later, which the
+  // block takes at the edge that ends that cycle.
+  function int raw_taken_edge(int frame, int delay, int index);
+    return frame + CAP_FRAME_LEAD + CAP_ACT_TO_DAC - CAP_RAW_LEAD + delay + EDGE_TAKEN + index;
+  endfunction
+
+  // Complex Gaussian noise built bin by bin, so that the loop has no step
+  function void load_band_noise(output real peak);
+    real     spectrum_re[];
+    real     spectrum_im[];
+    shortint noise_i[];
+    shortint noise_q[];
+    real     power = 0.0;
+    real     gain;
+    real     radius;
+    real     angle;
+    real     draw;
+    int      signed_bin;
+    spectrum_re = new[EDGE_NOISE_LENGTH];
+    spectrum_im = new[EDGE_NOISE_LENGTH];
+    noise_i = new[EDGE_NOISE_LENGTH];
+    noise_q = new[EDGE_NOISE_LENGTH];
+    foreach (spectrum_re[k]) begin
+      signed_bin = (k < EDGE_NOISE_LENGTH / 2) ? k : k - EDGE_NOISE_LENGTH;
+      if (signed_bin < 0) signed_bin = -signed_bin;
+      draw = stimulus_rng.uniform();
+      if (draw < 1.0e-300) draw = 1.0e-300;
+      radius = $sqrt(-2.0 * $ln(draw));
+      angle = 2.0 * PI * stimulus_rng.uniform();
+      if (2.0 * real'(signed_bin) > EDGE_NOISE_BAND * real'(EDGE_NOISE_LENGTH)) radius = 0.0;
+      spectrum_re[k] = radius * $cos(angle);
+      spectrum_im[k] = radius * $sin(angle);
+    end
+    fft(spectrum_re, spectrum_im, 1'b1);
+    foreach (spectrum_re[n]) power += spectrum_re[n] ** 2 + spectrum_im[n] ** 2;
+    gain = EDGE_NOISE_RMS / $sqrt(power / real'(EDGE_NOISE_LENGTH) + 1.0e-30);
+    foreach (noise_i[n]) begin
+      noise_i[n] = saturate16(round_real(gain * spectrum_re[n]));
+      noise_q[n] = saturate16(round_real(gain * spectrum_im[n]));
+    end
+    source.load(noise_i, noise_q);
+    peak = peak_amplitude(noise_i, noise_q, PEAK_PROBABILITY);
+  endfunction
+
+  task cfg_edge_setup();
+    real peak;
+    load_band_noise(peak);
+    plant.set_peak_level(peak);
+    plant.receiver.set_latency(PLANT_LATENCY);
+    plant.enabled = 1'b1;
+    long_run = 1'b1;
+    trace.param_int("slots", ADAPT_SLOTS);
+    if (!$test$plusargs("MAX_CYCLES=")) max_cycles = EDGE_MAX_CYCLES;
+    release_reset(6);
+    plant.describe();
+    tb_note($sformatf("band noise %0.0f LSB rms over %0.2f of the sample rate, 1e-4 peak %0.4f",
+                      EDGE_NOISE_RMS, EDGE_NOISE_BAND, peak));
+  endtask
+
+  // Every case starts from reset, so CAP_CFG is back at 128 and no earlier
+  // capture sets the capture interval
+  task cfg_edge_segment(bit first);
+    if (!first) begin
+      assert_reset();
+      release_reset(6);
+      forget_engine();
+    end
+    reg_write(REG_FRAME, 32'(EDGE_FRAME_LOG2));
+    reg_write(REG_CAP_CFG, 32'(PLANT_DELAY_RESET));
+  endtask
+
+  // Raw memory ends against the ADC values taken at the edges of the delay
+  // the capture must use, and unlike those of the other delay
+  task cfg_edge_raw(string what, int frame, int used, int other);
+    int        raw_size = cap_depth + CAP_RAW_EXTRA;
+    int        first[2] = '{0, raw_size - EDGE_RAW_ENDS};
+    int        wrong = 0;
+    int        alike = 0;
+    int        index;
+    bit        valid;
+    bit [31:0] expected;
+    bit [31:0] words[];
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, {what, " stop"});
+    for (int end_index = 0; end_index < 2; end_index++) begin
+      capread_burst(CAP_MEM_RAW, first[end_index], EDGE_RAW_ENDS, words);
+      foreach (words[offset]) begin
+        index = first[end_index] + offset;
+        expected = plant.adc_word(raw_taken_edge(frame, used, index), valid);
+        if (words[offset] != expected) begin
+          wrong++;
+          tb_error($sformatf("%s: raw f[%0d] %08x, ADC value taken at edge F+%0d %08x", what,
+                             index, words[offset], raw_taken_edge(frame, used, index) - frame,
+                             expected));
+        end
+        if (words[offset] == plant.adc_word(raw_taken_edge(frame, other, index), valid)) alike++;
+      end
+    end
+    if (alike == 2 * EDGE_RAW_ENDS)
+      tb_error($sformatf("%s: raw samples equal at PLANT_DELAY %0d and %0d, so they tell nothing",
+                         what, used, other));
+    if (wrong == 0)
+      figure({"cfg_edge raw ", what}, $sformatf(
+             "f[0..%0d] and f[%0d..%0d] taken from edge F+%0d, PLANT_DELAY %0d",
+             EDGE_RAW_ENDS - 1, raw_size - EDGE_RAW_ENDS, raw_size - 1,
+             raw_taken_edge(frame, used, 0) - frame, used));
+  endtask
+
+  // One capture with the case's write, and STATE read back to back around the
+  // change from 2 to 3. Phase 0 places a read on the cycle that must first
+  // show 3, and phase 1 one on the cycle before it. The change lies after
+  // edge F + low and at or before edge F + high.
+  task cfg_edge_case(int index, int phase, output int low, output int high);
+    int        frame_length = 1 << frame_log2;
+    int        used = cfg_edge_used(index);
+    int        other = (used != PLANT_DELAY_RESET) ? PLANT_DELAY_RESET : EDGE_WRITTEN[0];
+    int        frame;
+    int        lead;
+    int        target;
+    int        change;
+    int        first_done;
+    int        state;
+    bit        placed = 1'b1;
+    bit [31:0] value;
+    string     what = $sformatf("%s, phase %0d", cfg_edge_name(index), phase);
+    low = EDGE_UNSEEN;
+    high = EDGE_UNSEEN;
+    frame = (edge_now() / frame_length + 2) * frame_length;
+    run_until(frame - frame_length / 2);
+    adapt_enable(1'b1);
+    run_until(frame - frame_length / 4);
+    measure_call_lead(lead);
+
+    // STATE, the CAP_CFG write or a read of it, STATE
+    target = frame + EDGE_WRITE_AT[index];
+    transfer_at(1'b0, REG_STATE, '0, target - EDGE_READ_SPACING, lead, what, value);
+    note_state(value, master.done_edge);
+    if (int'(value[STATE_ENGINE+:4]) != ENGINE_WAIT)
+      tb_error($sformatf("%s: STATE.ENGINE %0d at edge F+%0d, expected 1 before the capture",
+                         what, value[STATE_ENGINE+:4], master.done_edge - EDGE_READ_SAMPLE - frame));
+    if (EDGE_WRITTEN[index] == EDGE_NO_WRITE) begin
+      transfer_at(1'b0, REG_CAP_CFG, '0, target, lead, what, value);
+      if (value != 32'(PLANT_DELAY_RESET))
+        tb_error($sformatf("%s: CAP_CFG reads %08x, written %08x", what, value,
+                           PLANT_DELAY_RESET));
+    end else begin
+      transfer_at(1'b1, REG_CAP_CFG, 32'(EDGE_WRITTEN[index]), target, lead, what, value);
+      if (master.done_edge == target)
+        cover_hit($sformatf("PLANT_DELAY written at F+%0d", EDGE_WRITE_AT[index]));
+    end
+    transfer_at(1'b0, REG_STATE, '0, target + EDGE_READ_SPACING, lead, what, value);
+    note_state(value, master.done_edge);
+    if (int'(value[STATE_ENGINE+:4]) != ENGINE_CAPTURE)
+      tb_error($sformatf("%s: STATE.ENGINE %0d at edge F+%0d, expected 2 from edge F+%0d", what,
+                         value[STATE_ENGINE+:4], master.done_edge - EDGE_READ_SAMPLE - frame,
+                         CAP_FRAME_LEAD));
+
+    // STATE shows 3 from the cycle after the last raw sample, which starts at
+    // the edge that takes that sample
+    change = raw_taken_edge(0, used, cap_depth + CAP_RAW_EXTRA - 1);
+    first_done = frame + change + EDGE_READ_SAMPLE - phase - EDGE_READ_SPACING * EDGE_POLL_READS;
+    for (int read = 0; read <= 2 * EDGE_POLL_READS && placed; read++) begin
+      transfer_at(1'b0, REG_STATE, '0, first_done + EDGE_READ_SPACING * read, lead, what, value);
+      placed = master.done_edge == first_done + EDGE_READ_SPACING * read;
+      note_state(value, master.done_edge);
+      state = int'(value[STATE_ENGINE+:4]);
+      if (state == ENGINE_CAPTURE) low = master.done_edge - EDGE_READ_SAMPLE - frame;
+      else begin
+        if (state == ENGINE_ALIGN) high = master.done_edge - EDGE_READ_SAMPLE - frame;
+        else
+          tb_error($sformatf("%s: STATE.ENGINE %0d at edge F+%0d during the capture", what, state,
+                             master.done_edge - EDGE_READ_SAMPLE - frame));
+        break;
+      end
+    end
+
+    figure($sformatf("cfg_edge %s", what), $sformatf(
+           "PLANT_DELAY %0d, last raw sample f[%0d] taken at edge F+%0d, STATE 2 up to edge F+%0d, 3 from edge F+%0d",
+           used, cap_depth + CAP_RAW_EXTRA - 1, change, low, high));
+    if (!placed) return;
+    if (low == EDGE_UNSEEN && high != EDGE_UNSEEN)
+      tb_error($sformatf("%s: STATE.ENGINE already 3 at edge F+%0d, the last raw sample of PLANT_DELAY %0d is taken at edge F+%0d",
+                         what, high, used, change));
+    else if (high == EDGE_UNSEEN)
+      tb_error($sformatf("%s: STATE.ENGINE still 2 at edge F+%0d, the last raw sample of PLANT_DELAY %0d is taken at edge F+%0d",
+                         what, low, used, change));
+    else if (low >= change || high < change)
+      tb_error($sformatf("%s: STATE.ENGINE 2 at edge F+%0d and 3 at edge F+%0d, the last raw sample of PLANT_DELAY %0d is taken at edge F+%0d",
+                         what, low, high, used, change));
+    if (phase == 0) cfg_edge_raw(what, frame, used, other);
+  endtask
+
+  task test_adapt_cfg_edge();
+    int low[EDGE_PHASES];
+    int high[EDGE_PHASES];
+    int latest_two;
+    int earliest_three;
+    cfg_edge_setup();
+    for (int index = 0; index < EDGE_CASES; index++) begin
+      for (int phase = 0; phase < EDGE_PHASES; phase++) begin
+        cfg_edge_segment(index == 0 && phase == 0);
+        cfg_edge_case(index, phase, low[phase], high[phase]);
+      end
+
+      // both phases together
+      latest_two = EDGE_UNSEEN;
+      earliest_three = EDGE_UNSEEN;
+      for (int phase = 0; phase < EDGE_PHASES; phase++) begin
+        if (low[phase] != EDGE_UNSEEN && (latest_two == EDGE_UNSEEN || low[phase] > latest_two))
+          latest_two = low[phase];
+        if (high[phase] != EDGE_UNSEEN &&
+            (earliest_three == EDGE_UNSEEN || high[phase] < earliest_three))
+          earliest_three = high[phase];
+      end
+      figure($sformatf("cfg_edge %s", cfg_edge_name(index)), $sformatf(
+             "STATE.ENGINE 3 from an edge after F+%0d and at or before F+%0d, due at F+%0d",
+             latest_two, earliest_three,
+             raw_taken_edge(0, cfg_edge_used(index), cap_depth + CAP_RAW_EXTRA - 1)));
+    end
+  endtask
