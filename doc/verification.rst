@@ -775,6 +775,22 @@ Test                Stimulus and checks
                     later. The engine must show that capture in progress right after each
                     write, and the raw memory must place the solved capture after ``F``.
                     The step is a check point.
+``adapt_cfg_edge``  Band-limited complex Gaussian noise (0.2 of the sample rate wide, 3,000
+                    LSB rms), ``FRAME_LOG2`` 10, ``CAP_CFG`` 128 and ``CTRL`` 0x31 written
+                    half a frame before a frame start ``F``. Four cases, each run twice from
+                    reset: ``PLANT_DELAY`` 140 and 116 written to complete at edge ``F+400``,
+                    140 written at ``F+401``, and no write. A ``STATE`` read just before the
+                    write must show 1 and one just after it 2. ``STATE`` is then read back to
+                    back around the edge at which the block takes the last raw sample
+                    ``f[CAP_DEPTH+87]`` of the delay the capture must use, edge
+                    ``F + 442 + PLANT_DELAY + CAP_DEPTH + 87``, and the first read that shows
+                    3 must be the first one whose first access cycle starts at or after
+                    that edge. The two runs of a case place a first access cycle on that
+                    edge and on the one before it, so together they fix the change to one
+                    edge. After the first run the engine is stopped, and the first and last
+                    four raw samples must equal the ADC values taken at the edges of that
+                    delay, and not all equal those of the delay the capture must not use
+                    (128 in the first two cases, 140 in the others).
 ``adapt_align``     Four 9.6 Msym/s carriers at -0.06, -0.02, +0.02 and +0.06 of the
                     sample rate, QPSK and 16-QAM in turn, fresh symbols, 5,000 LSB rms,
                     CFR off, ``FSC_CFG`` 0x01000008, ``FRAME_LOG2`` 10 and every adaptation
@@ -1316,6 +1332,7 @@ trial reason kept through an accepted       ``adapt_reject``
 trial
 capture setting written at F+400 and at     ``adapt_sample``
 F+401
+PLANT_DELAY written at F+400 and at F+401   ``adapt_cfg_edge``
 pair repeated after a power change          ``adapt_power``
 step halvings at the cap                    ``adapt_halve``
 reset in capture, alignment, Gram build,    ``reset_adapt``
