@@ -1271,3 +1271,312 @@
     if (other != other_before) tb_error("captures rejected for a reason other than GAIN");
   endtask
 
+
+  // ==========================================================================
+  // adapt_gap_corr: late gap and late clipping with the peak at the lag edge
+  // ==========================================================================
+  localparam int  LATE_FRAME_LOG2      = 10;
+  localparam int  LATE_SLOTS           = 15000;
+  localparam int  LATE_CYCLES          = 600000;
+  localparam int  LATE_CLIP_LIMIT      = 1;
+  localparam real LATE_OVERDRIVE       = 40.0;    // receiver gain factor, so every sample clips
+  localparam int  LATE_FIRST           = 82;      // first disturbed raw index, less CAP_DEPTH
+  localparam int  LATE_BEYOND          = 8;       // disturbed edges after the raw window
+  localparam int  LATE_LEAD            = 64;      // edges from the last poll to the overdrive
+  localparam int  LATE_CORR_REACH      = 1102;    // last raw index the coarse sums read
+  localparam int  LATE_LEAVE_SLACK     = 2;       // edges, a STATE read against the state change
+  localparam int  LATE_MATCH_SAMPLES   = 64;      // raw words read back to place the captures
+  localparam int  LATE_CAPTURES        = 4;
+  localparam int  LATE_DISTURBANCE[LATE_CAPTURES] = '{REASON_GAP, REASON_NONE, REASON_CLIP,
+                                                      REASON_NONE};
+  localparam int  LATE_PLANNED[LATE_CAPTURES] = '{REASON_GAP, REASON_CORR, REASON_CLIP,
+                                                  REASON_CORR};
+
+  int        late_entries;
+  int        late_counts[REASON_GAIN+1];
+  int        late_frame[LATE_CAPTURES];
+  int        late_seen[LATE_CAPTURES];
+  int        late_left[LATE_CAPTURES];
+  int        late_corr_min;
+  bit [31:0] late_raw[];
+
+  // ADC edge of f[0] of the capture of a frame start, before the raw offset
+  function int late_raw_start(int frame);
+    return frame + CAP_FRAME_LEAD + CAP_ACT_TO_DAC - CAP_RAW_LEAD + plant_delay;
+  endfunction
+
+  // Coarse correlation of section 7.2, step 1, from the input slots and the
+  // ADC history, with f[0] at edge first
+  function void late_correlation(int frame, int first, output int peak, output real margin,
+                                 output real ratio);
+    real magnitude[PASSES_COARSE_LAGS];
+    real energy_u = 0.0;
+    real energy_f = 0.0;
+    bit  valid;
+    peak = 0;
+    for (int l = 0; l < PASSES_COARSE_LAGS; l++) begin
+      real sum_re = 0.0;
+      real sum_im = 0.0;
+      for (int n = CAP_HISTORY; n < CAP_HISTORY + PASSES_COARSE_SPAN; n++) begin
+        real       ur = real'(monitor.slot_i[frame+n]);
+        real       ui = real'(monitor.slot_q[frame+n]);
+        bit [31:0] word = plant.adc_word(first + n + 8 + l, valid);
+        sum_re += ur * word_re(word) + ui * word_im(word);
+        sum_im += ur * word_im(word) - ui * word_re(word);
+      end
+      magnitude[l] = $sqrt(sum_re * sum_re + sum_im * sum_im);
+      if (magnitude[l] > magnitude[peak]) peak = l;
+    end
+    margin = 1.0;
+    for (int l = 0; l < PASSES_COARSE_LAGS; l++)
+      if (l != peak && magnitude[peak] > 0.0 &&
+          (magnitude[peak] - magnitude[l]) / magnitude[peak] < margin)
+        margin = (magnitude[peak] - magnitude[l]) / magnitude[peak];
+    for (int n = CAP_HISTORY; n < CAP_HISTORY + PASSES_COARSE_SPAN; n++) begin
+      bit [31:0] word = plant.adc_word(first + n + 8 + peak, valid);
+      energy_u += real'(monitor.slot_i[frame+n]) ** 2 + real'(monitor.slot_q[frame+n]) ** 2;
+      energy_f += word_re(word) ** 2 + word_im(word) ** 2;
+    end
+    ratio = (energy_u * energy_f > 0.0) ? magnitude[peak] ** 2 / (energy_u * energy_f) : 0.0;
+  endfunction
+
+  // Reason a capture must report: the lowest of CLIP, GAP and CORR that
+  // applies to its raw window, f[0] at edge first. UFLOW and BYPASS cannot
+  // apply, because the input has no gap and DPD bypass stays clear.
+  function int late_expected(int index, int first, output bit corr, output bit decided,
+                            output string detail);
+    int  invalid = 0;
+    int  clipped = 0;
+    int  earliest = OPEN_END;
+    int  peak;
+    real margin;
+    real ratio;
+    real limit = real'(late_corr_min) / 65536.0;
+    bit  valid;
+
+    for (int j = 0; j < cap_depth + CAP_RAW_EXTRA; j++) begin
+      bit [31:0] word = plant.adc_word(first + j, valid);
+      shortint   adc_i = shortint'(word[15:0]);
+      shortint   adc_q = shortint'(word[31:16]);
+      bit        clip = valid && (adc_i == ADC_MAX || adc_i == ADC_MIN || adc_q == ADC_MAX ||
+                                  adc_q == ADC_MIN);
+      if (!valid) invalid++;
+      if (clip) clipped++;
+      if ((!valid || clip) && earliest == OPEN_END) earliest = j;
+    end
+
+    late_correlation(late_frame[index], first, peak, margin, ratio);
+    corr = peak == 0 || peak == PASSES_COARSE_LAGS - 1 || ratio < limit;
+    decided = margin >= PASSES_DECISIVE_PEAK &&
+              (ratio - limit > PASSES_DECISIVE_PEAK * limit ||
+               limit - ratio > PASSES_DECISIVE_PEAK * limit);
+    detail = $sformatf({"%0d invalid and %0d clipped raw samples from index %0d, peak at lag ",
+                        "%0d by %0.4f, |c|^2 ratio %0.3f"}, invalid, clipped,
+                       earliest == OPEN_END ? -1 : earliest, peak, margin, ratio);
+    if (earliest != OPEN_END && earliest <= LATE_CORR_REACH) decided = 1'b0;
+    if (clipped > LATE_CLIP_LIMIT) return REASON_CLIP;
+    if (invalid > 0) return REASON_GAP;
+    if (corr) return REASON_CORR;
+    return REASON_NONE;
+  endfunction
+
+  // The next Gram capture, with a gap or clipping from raw index
+  // CAP_DEPTH + LATE_FIRST past the end of its window, or undisturbed. The
+  // engine is polled until it leaves the capture, to show when it did.
+  task late_capture(int index);
+    int    frame_length = 1 << frame_log2;
+    int    kind = LATE_DISTURBANCE[index];
+    int    deadline = edge_now() + ITERATION_TIMEOUT;
+    int    first;
+    int    last;
+    int    disturb;
+    string what = $sformatf("adapt_gap_corr capture %0d", index);
+
+    poll_state();
+    while (engine != ENGINE_CAPTURE || engine_entries[ENGINE_CAPTURE] == late_entries) begin
+      if (edge_now() > deadline) begin
+        end_test($sformatf("%s: no capture by edge %0d", what, deadline));
+        return;
+      end
+      run_slots(STATE_POLL);
+      poll_state();
+    end
+    late_entries = engine_entries[ENGINE_CAPTURE];
+    late_frame[index] = ((engine_entry_edge - CAP_FRAME_LEAD) / frame_length) * frame_length;
+    first = late_raw_start(late_frame[index]);
+    last = first + cap_depth + CAP_RAW_EXTRA - 1;
+    disturb = first + cap_depth + LATE_FIRST;
+    if (edge_now() + LATE_LEAD >= disturb) begin
+      end_test($sformatf("%s: seen at edge %0d, too late for the disturbance at edge %0d", what,
+                         edge_now(), disturb));
+      return;
+    end
+    if (kind == REASON_GAP) begin
+      plant.receiver.gap_from = disturb;
+      plant.receiver.gap_to = last + 1 + LATE_BEYOND;
+    end
+
+    while (engine == ENGINE_CAPTURE && edge_now() < deadline) begin
+      if (kind == REASON_CLIP && !plant.receiver.overdrive && edge_now() >= disturb - LATE_LEAD)
+      begin
+        run_until(disturb - 1);
+        plant.receiver.overdrive = 1'b1;
+      end
+      run_slots(STATE_POLL);
+      poll_state();
+    end
+    late_left[index] = engine_entry_edge;
+    run_until(last + 1 + LATE_BEYOND);
+    plant.receiver.overdrive = 1'b0;
+    plant.receiver.gap_from = -1;
+    plant.receiver.gap_to = -1;
+  endtask
+
+  // One rejection counted, by exactly one reason, with no Gram build and no
+  // ITER advance, and the results of no accepted capture written
+  task late_rejection(int index);
+    int        later[REASON_GAIN+1];
+    int        moved = 0;
+    int        reason = REASON_NONE;
+    int        deadline = edge_now() + ITERATION_TIMEOUT;
+    bit [31:0] stat;
+    string     what = $sformatf("adapt_gap_corr capture %0d", index);
+
+    while (moved == 0 && edge_now() < deadline && error_count == 0) begin
+      poll_for(STATE_POLL * 4);
+      read_rejects(later);
+      moved = 0;
+      for (int r = REASON_CLIP; r <= REASON_GAIN; r++) moved += later[r] - late_counts[r];
+    end
+    if (moved == 0) begin
+      end_test($sformatf("%s: not rejected", what));
+      return;
+    end
+
+    // a second counter would move within the counter latency
+    poll_for(COUNT_LATENCY);
+    read_rejects(later);
+    for (int r = REASON_CLIP; r <= REASON_GAIN; r++) begin
+      if (later[r] == late_counts[r]) continue;
+      if (later[r] == late_counts[r] + 1 && reason == REASON_NONE) reason = r;
+      else tb_error($sformatf("%s: reject counter of reason %0d moved from %0d to %0d", what, r,
+                              late_counts[r], later[r]));
+    end
+    late_seen[index] = reason;
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_REASON+:4] != reason)
+      tb_error($sformatf("%s: ADP_STAT reason %0d, the counter of reason %0d moved", what,
+                         stat[STAT_REASON+:4], reason));
+    expect_status(ST_CAP_REJECT, 1'b1, {what, " CAP_REJECT"});
+    expect_count(CNT_ITER, 0, {what, " ITER"});
+    expect_status(ST_ITER_DONE, 1'b0, {what, " ITER_DONE"});
+    if (engine_entries[ENGINE_GRAM] != 0) tb_error($sformatf("%s: Gram build seen", what));
+    if (state_word[STATE_TRIAL]) tb_error($sformatf("%s: trial swapped in", what));
+    read_kept(what);
+    late_counts = later;
+    reg_write(REG_STATUS, 32'h1 << ST_CAP_REJECT);
+  endtask
+
+  // The raw memory still holds the last capture, which gives the offset of
+  // every raw window against the ADC history
+  task late_offset(output int offset);
+    int frame_length = 1 << frame_log2;
+    int frame;
+    bit valid;
+    offset = OPEN_END;
+    read_capture(CAP_MEM_RAW, LATE_MATCH_SAMPLES, late_raw);
+    for (frame = (edge_now() / frame_length) * frame_length;
+         frame >= late_frame[0] && offset == OPEN_END; frame -= frame_length) begin
+      for (int shift = -RAW_OFFSET_SEARCH; shift <= RAW_OFFSET_SEARCH; shift++) begin
+        bit same = 1'b1;
+        foreach (late_raw[j])
+          if (late_raw[j] != plant.adc_word(late_raw_start(frame) + shift + j, valid)) begin
+            same = 1'b0;
+            break;
+          end
+        if (same) begin
+          offset = shift;
+          figure("raw_offset", $sformatf("%0d edges after the nominal cycle, frame start %0d",
+                                         shift, frame));
+          break;
+        end
+      end
+    end
+  endtask
+
+  // CAP_CFG sets PLANT_DELAY 98, which puts the correlation peak beyond lag
+  // 63, and CLIP_LIMIT. Four Gram captures in turn: a gap over the last raw
+  // samples, none, clipping over them, none. Every disturbed sample lies past
+  // the last one the coarse correlation reads.
+  task test_adapt_gap_corr();
+    int        later[REASON_GAIN+1];
+    int        offset;
+    int        expected;
+    int        last;
+    bit        corr;
+    bit        decided;
+    bit [31:0] qual;
+    string     detail;
+    plant_delay = REJECT_PLANT_DELAY;
+    adapt_setup(LATE_SLOTS, LATE_CYCLES);
+    reg_write(REG_FRAME, 32'(LATE_FRAME_LOG2));
+    reg_write(REG_CAP_CFG, {16'(LATE_CLIP_LIMIT), 16'(plant_delay)});
+    reg_read(REG_CAP_QUAL, qual);
+    late_corr_min = int'(qual[15:0]);
+    plant.receiver.overdrive_gain = LATE_OVERDRIVE;
+    run_until(1000);
+
+    read_rejects(late_counts);
+    late_entries = engine_entries[ENGINE_CAPTURE];
+    adapt_enable(1'b0, 1'b1);
+    for (int index = 0; index < LATE_CAPTURES && error_count == 0; index++) begin
+      late_capture(index);
+      late_rejection(index);
+    end
+    if (error_count != 0) return;
+
+    // a capture running at the clear is finished and may add a CORR rejection
+    adapt_disable();
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, "adapt_gap_corr stop");
+    poll_for(COUNT_LATENCY);
+    read_rejects(later);
+    for (int r = REASON_CLIP; r <= REASON_GAIN; r++)
+      if (r != REASON_CORR && later[r] != late_counts[r])
+        tb_error($sformatf("reject counter of reason %0d moved from %0d to %0d at the stop", r,
+                           late_counts[r], later[r]));
+    expect_count(CNT_ITER, 0, "ITER after the stop");
+    if (engine_entries[ENGINE_GRAM] != 0) tb_error("Gram build seen after the stop");
+    read_kept("stop");
+    run_slots(2);
+    trace_record($sformatf("N %0d reject", edge_now()));
+
+    // each capture against the reason its raw window and input give
+    late_offset(offset);
+    if (offset == OPEN_END) begin
+      end_test("raw memory matches the ADC history at no frame start and offset searched");
+      return;
+    end
+    for (int index = 0; index < LATE_CAPTURES; index++) begin
+      expected = late_expected(index, late_raw_start(late_frame[index]) + offset, corr, decided,
+                               detail);
+      last = late_raw_start(late_frame[index]) + offset + cap_depth + CAP_RAW_EXTRA - 1;
+      figure($sformatf("late%0d", index), $sformatf(
+             {"frame start %0d, %s, reason %0d seen, %0d expected, state 2 left by edge %0d, ",
+              "last raw edge %0d"}, late_frame[index], detail, late_seen[index], expected,
+             late_left[index], last));
+      if (!corr || !decided || expected != LATE_PLANNED[index]) begin
+        end_test($sformatf("capture %0d: stimulus gives reason %0d%s%s, planned %0d: %s", index,
+                           expected, corr ? "" : " without CORR", decided ? "" : " (not decided)",
+                           LATE_PLANNED[index], detail));
+        return;
+      end
+      if (late_seen[index] != expected)
+        tb_error($sformatf("capture %0d of frame start %0d rejected for reason %0d, expected %0d: %s",
+                           index, late_frame[index], late_seen[index], expected, detail));
+      if (late_left[index] < last - LATE_LEAVE_SLACK)
+        tb_error($sformatf("capture %0d left state 2 by edge %0d, before its last raw sample at %0d",
+                           index, late_left[index], last));
+    end
+    if (late_seen[0] == REASON_GAP) cover_hit("late gap with the peak at the lag edge");
+    if (late_seen[2] == REASON_CLIP) cover_hit("late clipping with the peak at the lag edge");
+  endtask

@@ -1636,6 +1636,7 @@ class vl_tests extends vl_env;
       "adapt_passes": test_adapt_passes();
       "adapt_sample": test_adapt_sample();
       "adapt_align": test_adapt_align();
+      "adapt_gap_corr": test_adapt_gap_corr();
       "soak":        test_soak();
       default:       end_test({"unknown test ", test_name});
     endcase
