@@ -792,6 +792,24 @@ Test                Stimulus and checks
                     ``+NARROW`` sends one 9.6 Msym/s carrier at 0.01 to 0.06 of the
                     sample rate either side of zero, 2,500 to 5,000 LSB rms
                     (``adapt_align_narrow``).
+``adapt_gap_corr``  ``PLANT_DELAY`` 98, which puts the correlation peak beyond lag 63 as in
+                    ``adapt_reject``, ``CLIP_LIMIT`` 1, ``FRAME_LOG2`` 10 and ``STEP_ONLY``.
+                    Four Gram captures in turn: ``adc_valid`` low from raw index
+                    ``CAP_DEPTH + 82`` to 8 edges past the window, none, receiver overdrive
+                    (gain times 40) over the same edges, and none. Every disturbed sample lies
+                    after ``f[1102]``, the last one the coarse correlation reads. Each capture
+                    must add one count to exactly one reject counter, with that reason in
+                    ``ADP_STAT``, ``CAP_REJECT`` set, no Gram build, ``ITER`` at 0, and
+                    ``STATE.ENGINE`` at 2 in every poll until its last raw sample. The
+                    testbench then places the raw windows by the raw memory of the last
+                    capture and works out the reason of each capture from the ADC history and
+                    the input slots, with the coarse correlation of section 7.2, step 1. It
+                    must give GAP, CORR, CLIP and CORR, with the peak at lag 63 in all four,
+                    and the reasons counted must match. The results registers are read after
+                    every rejection and must keep their reset values (a ``reject`` check
+                    point). The test runs at ``CAP_DEPTH`` 4,096, 1,024 and 8,192
+                    (``adapt_gap_corr_1k``, ``adapt_gap_corr_8k``), so the end of the data
+                    the correlation reads lies at three distances from the last raw sample.
 ``irq_sources``     Every ``STATUS`` bit that traffic can set, in turn: ``UNDERFLOW``,
                     ``LIM_CLIP``, ``COMMIT_DONE``, ``UNSERVED`` (peak clusters),
                     ``THR_RAISED`` (budgets of 1 %), ``SILENT`` (a carrier at 50 MHz),
@@ -1310,6 +1328,8 @@ adc_valid gap in a reference capture        ``adapt_gap``
 CFR changed while the hold was released     ``adapt_gap``, ``adapt_release``
 adaptation on a non-default build           ``adapt_build``
 capture rejected: CORR, GAIN                ``adapt_reject``
+late gap and late clipping with the peak    ``adapt_gap_corr``
+at the lag edge
 results kept through a rejected reference   ``adapt_reject``
 capture and a rejected evaluation capture
 trial reason kept through an accepted       ``adapt_reject``
