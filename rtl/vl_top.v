@@ -131,6 +131,7 @@ module vl_top #(
 
   // capture
   wire                       cap_busy;
+  wire                       cap_rec_end;
   wire                       cap_done;
   wire                       cap_reject;
   wire [3:0]                 cap_reason;
@@ -466,6 +467,7 @@ module vl_top #(
       .reg_cap_qual    (reg_cap_qual),
       .seq_cap_start   (seq_cap_start),
       .cap_busy        (cap_busy),
+      .cap_rec_end     (cap_rec_end),
       .cap_done        (cap_done),
       .cap_reject      (cap_reject),
       .cap_reason      (cap_reason),
@@ -637,8 +639,7 @@ module vl_top #(
   // Sequencer
   // ==========================================================================
   vl_seq #(
-      .DPD_ORDER(DPD_ORDER),
-      .CAP_DEPTH(CAP_DEPTH)
+      .DPD_ORDER(DPD_ORDER)
   ) u_seq (
       .clk               (clk),
       .rst_n             (top_rst_n),
@@ -649,7 +650,6 @@ module vl_top #(
       .reg_dpd_bypass    (reg_dpd_bypass),
       .reg_adp_cfg       (reg_adp_cfg),
       .reg_adp_sched     (reg_adp_sched),
-      .reg_cap_cfg       (reg_cap_cfg),
       .reg_cmd_commit    (reg_cmd_commit),
       .reg_cmd_swap      (reg_cmd_swap),
       .reg_status_clr    (reg_status_clr),
@@ -665,6 +665,7 @@ module vl_top #(
       .fsc_thr_raised    (fsc_thr_raised),
       .fsc_silent        (fsc_silent),
       .cap_busy          (cap_busy),
+      .cap_rec_end       (cap_rec_end),
       .cap_done          (cap_done),
       .cap_reject        (cap_reject),
       .cap_reason        (cap_reason),

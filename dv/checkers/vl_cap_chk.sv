@@ -7,7 +7,9 @@ module vl_cap_chk #(
     input logic        clk,
     input logic        rst_n,
     input logic        seq_cap_start,
+    input logic [31:0] reg_cap_cfg,
     input logic        cap_busy,
+    input logic        cap_rec_end,
     input logic        cap_done,
     input logic        cap_reject,
     input logic [ 3:0] cap_reason,
@@ -32,6 +34,8 @@ module vl_cap_chk #(
     input logic [15:0] cap_step,
     input logic [ 5:0] corr_lag
 );
+
+  `include "vl_defs.vh"
 
   // Recording and up to five passes over the capture (four fit passes and
   // the final pass) take about 6 * CAP_DEPTH cycles. The correlator,
@@ -101,6 +105,53 @@ module vl_cap_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_open |-> (chk_age < CHK_BOUND + ((chk_finals > 1) ? CHK_REPASS : 0)))
   else $error("capture ran past its cycle bound");
+
+  // ---------------------------------------------------------------------------
+  // End of recording
+  // ---------------------------------------------------------------------------
+  // The last raw sample is at the ADC port CHK_LAST_RAW + PLANT_DELAY cycles
+  // after the start cycle, with PLANT_DELAY as CAP_CFG holds it in the start
+  // cycle. The strobe comes once per capture, in that cycle, and the sample
+  // is written in the next cycle as the last raw write.
+  localparam int CHK_LAST_RAW = VL_ACT_TO_DAC - VL_CAP_RAW_PRE + CAP_DEPTH + VL_CAP_RAW_XTRA - 1;
+
+  int chk_plant_delay;
+  int chk_rec_ends;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chk_rec_ends <= 0;
+    end else if (seq_cap_start) begin
+      chk_plant_delay <= int'(reg_cap_cfg[9:0]);
+      chk_rec_ends    <= 0;
+    end else if (cap_rec_end) begin
+      chk_rec_ends <= chk_rec_ends + 1;
+    end
+  end
+
+  a_record_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_rec_end |-> cap_busy && !seq_cap_start && (chk_rec_ends == 0))
+  else $error("end of recording outside a capture, or twice in one");
+
+  a_record_end_seen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cap_done || cap_reject) |-> (chk_rec_ends == 1))
+  else $error("capture ended without exactly one end of recording");
+
+  a_record_end_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_rec_end |-> (chk_age + 1 == CHK_LAST_RAW + chk_plant_delay))
+  else $error("end of recording not at the last raw sample for PLANT_DELAY %0d", chk_plant_delay);
+
+  a_record_end_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_rec_end |-> cap_f_write ##1 cap_f_write ##1 !cap_f_write)
+  else $error("end of recording not one cycle before the last raw write");
+
+  a_last_write_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(cap_f_write) |-> $past(cap_rec_end, 2))
+  else $error("last raw write without the end of recording one cycle before it");
 
   // ---------------------------------------------------------------------------
   // Interpolation passes and delay steps

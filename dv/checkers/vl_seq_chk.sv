@@ -18,6 +18,7 @@ module vl_seq_chk #(
     input logic             reg_coef_wr_en,
     input logic             reg_coef_wr_bank,
     input logic             cap_busy,
+    input logic             cap_rec_end,
     input logic             cap_done,
     input logic             cap_reject,
     input logic             nwt_busy,
@@ -431,6 +432,18 @@ module vl_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_cap_start |-> (seq_cap_kind == CHK_KIND_EVAL) == seq_trial)
   else $error("evaluation capture without a trial, or another capture with one");
+
+  // A Gram capture shows aligning from the edge that ends its recording,
+  // also while the engine drains or meets a mode change.
+  a_align_at_record_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_engine_state == VL_ENGINE_CAPTURE && cap_rec_end |=> seq_engine_state == VL_ENGINE_ALIGN)
+  else $error("Gram capture not shown as aligning after the end of its recording");
+
+  a_align_only_at_record_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_engine_state == VL_ENGINE_CAPTURE && !cap_rec_end |=> seq_engine_state != VL_ENGINE_ALIGN)
+  else $error("Gram capture shown as aligning before the end of its recording");
 
   a_step_units_free :
   assert property (@(posedge clk) disable iff (!rst_n) seq_nwt_start |-> !cap_busy && !nwt_busy)

@@ -29,6 +29,7 @@ module fv_reg_seq (
     input logic        fsc_thr_raised,
     input logic        fsc_silent,
     input logic        cap_busy,
+    input logic        cap_rec_end,
     input logic        cap_done,
     input logic        cap_reject,
     input logic [ 3:0] cap_reason,
@@ -80,7 +81,6 @@ module fv_reg_seq (
   logic                       reg_dpd_bypass;
   logic [               31:0] reg_adp_cfg;
   logic [               31:0] reg_adp_sched;
-  logic [               31:0] reg_cap_cfg;
   logic [               13:0] reg_irq_en;
   logic [NUM_CARRIERS*32-1:0] reg_sh_freq;
   logic [ NUM_CARRIERS*2-1:0] reg_sh_class;
@@ -151,7 +151,7 @@ module fv_reg_seq (
       .reg_adp_cfg       (reg_adp_cfg),
       .reg_adp_lambda    (),
       .reg_adp_sched     (reg_adp_sched),
-      .reg_cap_cfg       (reg_cap_cfg),
+      .reg_cap_cfg       (),
       .reg_cap_qual      (),
       .reg_irq_en        (reg_irq_en),
       .reg_sh_freq       (reg_sh_freq),
@@ -214,8 +214,7 @@ module fv_reg_seq (
   // The frame length is pinned to its minimum, which gives the most frame
   // starts inside the synthesis bound.
   vl_seq #(
-      .DPD_ORDER(3),
-      .CAP_DEPTH(1024)
+      .DPD_ORDER(3)
   ) u_seq (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -226,7 +225,6 @@ module fv_reg_seq (
       .reg_dpd_bypass    (reg_dpd_bypass),
       .reg_adp_cfg       (reg_adp_cfg),
       .reg_adp_sched     (reg_adp_sched),
-      .reg_cap_cfg       (reg_cap_cfg),
       .reg_cmd_commit    (reg_cmd_commit),
       .reg_cmd_swap      (reg_cmd_swap),
       .reg_status_clr    (reg_status_clr),
@@ -242,6 +240,7 @@ module fv_reg_seq (
       .fsc_thr_raised    (fsc_thr_raised),
       .fsc_silent        (fsc_silent),
       .cap_busy          (cap_busy),
+      .cap_rec_end       (cap_rec_end),
       .cap_done          (cap_done),
       .cap_reject        (cap_reject),
       .cap_reason        (cap_reason),

@@ -10,7 +10,6 @@ module fv_seq_bank (
     input logic        reg_dpd_bypass,
     input logic [31:0] reg_adp_cfg,
     input logic [31:0] reg_adp_sched,
-    input logic [31:0] reg_cap_cfg,
     input logic        reg_cmd_commit,
     input logic        reg_cmd_swap,
     input logic        reg_coef_wr_en,
@@ -19,6 +18,7 @@ module fv_seq_bank (
     input logic        fsc_thr_raised,
     input logic        fsc_silent,
     input logic        cap_busy,
+    input logic        cap_rec_end,
     input logic        cap_done,
     input logic        cap_reject,
     input logic [ 3:0] cap_reason,
@@ -64,8 +64,7 @@ module fv_seq_bank (
   logic [1:0] seq_coef_wr_ok;
 
   vl_seq #(
-      .DPD_ORDER(3),
-      .CAP_DEPTH(1024)
+      .DPD_ORDER(3)
   ) u_seq (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -76,7 +75,6 @@ module fv_seq_bank (
       .reg_dpd_bypass    (reg_dpd_bypass),
       .reg_adp_cfg       (reg_adp_cfg),
       .reg_adp_sched     (reg_adp_sched),
-      .reg_cap_cfg       (reg_cap_cfg),
       .reg_cmd_commit    (reg_cmd_commit),
       .reg_cmd_swap      (reg_cmd_swap),
       .reg_status_clr    (14'd0),
@@ -92,6 +90,7 @@ module fv_seq_bank (
       .fsc_thr_raised    (1'b0),
       .fsc_silent        (1'b0),
       .cap_busy          (cap_busy),
+      .cap_rec_end       (cap_rec_end),
       .cap_done          (cap_done),
       .cap_reject        (cap_reject),
       .cap_reason        (cap_reason),

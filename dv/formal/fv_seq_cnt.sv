@@ -46,7 +46,6 @@ module fv_seq_cnt #(
 
   vl_seq #(
       .DPD_ORDER(3),
-      .CAP_DEPTH(1024),
       .COUNT_W  (COUNT_W)
   ) u_seq (
       .clk               (clk),
@@ -58,7 +57,6 @@ module fv_seq_cnt #(
       .reg_dpd_bypass    (1'b0),
       .reg_adp_cfg       (32'd0),
       .reg_adp_sched     (32'd0),
-      .reg_cap_cfg       (32'd0),
       .reg_cmd_commit    (1'b0),
       .reg_cmd_swap      (1'b0),
       .reg_status_clr    (reg_status_clr),
@@ -74,6 +72,7 @@ module fv_seq_cnt #(
       .fsc_thr_raised    (1'b0),
       .fsc_silent        (1'b0),
       .cap_busy          (1'b0),
+      .cap_rec_end       (1'b0),
       .cap_done          (1'b0),
       .cap_reject        (cap_reject),
       .cap_reason        (cap_reason),

@@ -25,6 +25,7 @@ module vl_cap #(
     // sequencing and results
     input  wire        seq_cap_start,
     output reg         cap_busy,
+    output wire        cap_rec_end,
     output reg         cap_done,
     output reg         cap_reject,
     output reg  [ 3:0] cap_reason,
@@ -652,6 +653,7 @@ module vl_cap #(
       .rec_u_write     (cap_u_write),
       .rec_f_write     (cap_f_write),
       .rec_last        (cap_rec_last),
+      .rec_end         (cap_rec_end),
       .rec_reason      (cap_end_reason),
       .corr_u_rd_en    (corr_u_rd_en),
       .corr_u_rd_addr  (corr_u_rd_addr),

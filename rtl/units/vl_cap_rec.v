@@ -33,6 +33,7 @@ module vl_cap_rec #(
     output wire       rec_u_write,
     output wire       rec_f_write,
     output wire       rec_last,
+    output wire       rec_end,
     output reg  [3:0] rec_reason,
 
     // pass ports, read data one cycle later
@@ -210,6 +211,10 @@ module vl_cap_rec #(
   assign rec_u_write = cap_u_write;
   assign rec_f_write = cap_f_write;
   assign rec_last = cap_f_write_dup && (cap_f_cnt == CAP_F_LAST);
+
+  // The end of recording is flagged as the last ADC sample enters the input
+  // register, one cycle ahead of its write.
+  assign rec_end = cap_f_write_dup && (cap_f_cnt == CAP_F_LAST - 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

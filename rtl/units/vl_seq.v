@@ -3,7 +3,6 @@
 // ============================================================================
 module vl_seq #(
     parameter integer DPD_ORDER = 7,
-    parameter integer CAP_DEPTH = 4096,
     parameter integer COUNT_W   = 31
 ) (
     input wire clk,
@@ -17,7 +16,6 @@ module vl_seq #(
     input wire        reg_dpd_bypass,
     input wire [31:0] reg_adp_cfg,
     input wire [31:0] reg_adp_sched,
-    input wire [31:0] reg_cap_cfg,
     input wire        reg_cmd_commit,
     input wire        reg_cmd_swap,
     input wire [13:0] reg_status_clr,
@@ -37,6 +35,7 @@ module vl_seq #(
 
     // capture unit
     input  wire        cap_busy,
+    input  wire        cap_rec_end,
     input  wire        cap_done,
     input  wire        cap_reject,
     input  wire [ 3:0] cap_reason,
@@ -162,8 +161,7 @@ module vl_seq #(
   // verilator lint_on UNUSEDSIGNAL
 
   vl_seq_adapt #(
-      .DPD_ORDER(DPD_ORDER),
-      .CAP_DEPTH(CAP_DEPTH)
+      .DPD_ORDER(DPD_ORDER)
   ) u_adapt (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -174,13 +172,13 @@ module vl_seq #(
       .reg_cmd_commit     (reg_cmd_commit),
       .reg_adp_cfg        (reg_adp_cfg),
       .reg_adp_sched      (reg_adp_sched),
-      .reg_cap_cfg        (reg_cap_cfg),
       .seq_frame_start    (seq_frame_start),
       .seq_commit_apply   (seq_commit_apply),
       .seq_commit_pending (seq_commit_pending),
       .seq_coef_committed (seq_coef_committed),
       .seq_trial          (seq_trial),
       .cap_busy           (cap_busy),
+      .cap_rec_end        (cap_rec_end),
       .cap_done           (cap_done),
       .cap_reject         (cap_reject),
       .cap_reason         (cap_reason),

@@ -2,8 +2,7 @@
 // vl_seq_adapt.v : adaptation iterations, evaluation pair and judgement
 // ============================================================================
 module vl_seq_adapt #(
-    parameter integer DPD_ORDER = 7,
-    parameter integer CAP_DEPTH = 4096
+    parameter integer DPD_ORDER = 7
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,7 +15,6 @@ module vl_seq_adapt #(
     input wire        reg_cmd_commit,
     input wire [31:0] reg_adp_cfg,
     input wire [31:0] reg_adp_sched,
-    input wire [31:0] reg_cap_cfg,
 
     // frames and coefficient banks
     input wire seq_frame_start,
@@ -27,6 +25,7 @@ module vl_seq_adapt #(
 
     // capture unit
     input  wire        cap_busy,
+    input  wire        cap_rec_end,
     input  wire        cap_done,
     input  wire        cap_reject,
     input  wire [ 3:0] cap_reason,
@@ -82,7 +81,6 @@ module vl_seq_adapt #(
 
   localparam integer SEQ_FIELD_W = 8;
   localparam integer SEQ_MARGIN_W = 16;
-  localparam integer SEQ_DELAY_W = 10;
   localparam integer SEQ_HALVE_MAX = 8;
   localparam integer SEQ_RUN_W = SEQ_FIELD_W + 1;
 
@@ -92,12 +90,6 @@ module vl_seq_adapt #(
   localparam integer SEQ_LEAD_W = $clog2(SEQ_LEAD_CYCLES + 1);
   localparam [SEQ_LEAD_W-1:0] SEQ_LEAD_LOAD = SEQ_LEAD_CYCLES[SEQ_LEAD_W-1:0];
   localparam [SEQ_LEAD_W-1:0] SEQ_LEAD_LAST = {{(SEQ_LEAD_W - 1) {1'b0}}, 1'b1};
-
-  // Raw feedback is recorded up to cycle 41 + PLANT_DELAY + CAP_DEPTH + 87
-  // after seq_cap_start, and aligning is reported from the cycle after.
-  localparam integer SEQ_REC_BASE = VL_ACT_TO_DAC - VL_CAP_RAW_PRE + VL_CAP_RAW_XTRA - 1 + CAP_DEPTH;
-  localparam integer SEQ_REC_W = $clog2(SEQ_REC_BASE + (1 << SEQ_DELAY_W));
-  localparam [SEQ_REC_W-1:0] SEQ_REC_LOAD = SEQ_REC_BASE[SEQ_REC_W-1:0];
 
   // judgement steps, one binary32 product each up to CMP
   localparam integer SEQ_OP_W = 4;
@@ -156,7 +148,6 @@ module vl_seq_adapt #(
   wire [ SEQ_FIELD_W-1:0] seq_freeze_frames = reg_adp_sched[VL_FREEZE_FRAMES_SHIFT+:SEQ_FIELD_W];
   wire [ SEQ_FIELD_W-1:0] seq_reject_limit = reg_adp_sched[VL_REJECT_LIMIT_SHIFT+:SEQ_FIELD_W];
   wire [SEQ_MARGIN_W-1:0] seq_margin_in = reg_adp_cfg[VL_MARGIN_SHIFT+:SEQ_MARGIN_W];
-  wire [ SEQ_DELAY_W-1:0] seq_plant_delay = reg_cap_cfg[SEQ_DELAY_W-1:0];
 
   // ==========================================================================
   // Capture schedule
@@ -196,7 +187,6 @@ module vl_seq_adapt #(
   reg seq_stop;
   reg seq_lead_on;
   reg [SEQ_LEAD_W-1:0] seq_lead_cnt;
-  reg [SEQ_REC_W-1:0] seq_rec_cnt;
   reg seq_reads_seen;
   reg [SEQ_OP_W-1:0] seq_judge_op;
   reg seq_power_bad;
@@ -213,6 +203,7 @@ module vl_seq_adapt #(
   reg seq_accept;
 
   wire seq_cap_end = cap_done | cap_reject;
+  wire seq_rec_over = (seq_engine_state == VL_ENGINE_CAPTURE) & cap_rec_end;
   wire seq_gram_over = seq_reads_seen & ~nwt_cap_rd_en;
   wire seq_judged = (seq_judge_op == SEQ_OP_END);
 
@@ -245,7 +236,7 @@ module vl_seq_adapt #(
       if (seq_units_idle) begin
         seq_state_next = VL_ENGINE_IDLE;
         seq_drain_next = 1'b0;
-      end else if (seq_engine_state == VL_ENGINE_CAPTURE && seq_rec_cnt == {SEQ_REC_W{1'b0}}) begin
+      end else if (seq_rec_over) begin
         seq_state_next = VL_ENGINE_ALIGN;
       end else if (seq_nwt_active && nwt_coef_wr_en) begin
         seq_state_next = VL_ENGINE_WRITE;
@@ -259,6 +250,10 @@ module vl_seq_adapt #(
       seq_hold_clr        = 1'b1;
       seq_drain_next      = 1'b1;
       seq_reuse_next      = 1'b0;
+
+      // The end of recording lasts one cycle, so a mode change that meets
+      // it must still move the state on.
+      if (seq_rec_over) seq_state_next = VL_ENGINE_ALIGN;
 
     end else begin
       case (seq_engine_state)
@@ -292,7 +287,7 @@ module vl_seq_adapt #(
             seq_cap_kind_next = SEQ_KIND_GRAM;
           end else if (cap_done) begin
             seq_state_next = VL_ENGINE_GRAM;
-          end else if (seq_engine_state == VL_ENGINE_CAPTURE && seq_rec_cnt == {SEQ_REC_W{1'b0}}) begin
+          end else if (seq_rec_over) begin
             seq_state_next = VL_ENGINE_ALIGN;
           end
         end
@@ -391,7 +386,6 @@ module vl_seq_adapt #(
       seq_stopped      <= 1'b0;
       seq_lead_on      <= 1'b0;
       seq_lead_cnt     <= {SEQ_LEAD_W{1'b0}};
-      seq_rec_cnt      <= {SEQ_REC_W{1'b0}};
       seq_cap_start    <= 1'b0;
       seq_cap_active   <= 1'b0;
       seq_nwt_start    <= 1'b0;
@@ -420,10 +414,6 @@ module vl_seq_adapt #(
       end else if (seq_lead_on) begin
         seq_lead_cnt <= seq_lead_cnt - 1'b1;
       end
-
-      if (seq_cap_go)
-        seq_rec_cnt <= SEQ_REC_LOAD + {{(SEQ_REC_W - SEQ_DELAY_W) {1'b0}}, seq_plant_delay};
-      else if (seq_rec_cnt != {SEQ_REC_W{1'b0}}) seq_rec_cnt <= seq_rec_cnt - 1'b1;
 
       if (seq_cap_go) seq_cap_active <= 1'b1;
       else if (seq_cap_end) seq_cap_active <= 1'b0;
@@ -688,10 +678,10 @@ module vl_seq_adapt #(
     seq_last_reason
   };
 
-  // MU, the top of ADP_SCHED and the rest of CAP_CFG belong to other units,
-  // and only the magnitude of the power difference is compared
+  // MU and the top of ADP_SCHED belong to other units, and only the
+  // magnitude of the power difference is compared
   // verilator lint_off UNUSEDSIGNAL
   wire seq_unused = &{1'b0, reg_adp_cfg[VL_MARGIN_SHIFT-1:0], reg_adp_sched[VL_FP_W-1:VL_REJECT_LIMIT_SHIFT+SEQ_FIELD_W],
-                      reg_cap_cfg[VL_FP_W-1:SEQ_DELAY_W], seq_add_y[VL_FP_W-1]};
+                      seq_add_y[VL_FP_W-1]};
   // verilator lint_on UNUSEDSIGNAL
 endmodule
