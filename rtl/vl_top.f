@@ -29,6 +29,7 @@ rtl/units/vl_fsc.v
 rtl/units/vl_act_lim.v
 rtl/units/vl_act.v
 rtl/units/vl_cap_acc.v
+rtl/units/vl_cap_prog.v
 rtl/units/vl_cap_calc.v
 rtl/units/vl_cap_corr.v
 rtl/units/vl_cap_div.v

@@ -54,118 +54,7 @@ module vl_cap_calc (
 );
 
   `include "vl_defs.vh"
-
-  // ===========================================================================
-  // Programs
-  // ===========================================================================
-  localparam [2:0] CALC_PROG_CORR = 3'd0;
-  localparam [2:0] CALC_PROG_TAPS = 3'd1;
-  localparam [2:0] CALC_PROG_GAIN = 3'd2;
-  localparam [2:0] CALC_PROG_POWER = 3'd3;
-  localparam [2:0] CALC_PROG_STEP = 3'd4;
-
-  localparam integer CALC_PC_W = 8;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_CORR = 8'd0;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_TAPS = 8'd13;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_GAIN = 8'd34;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_POWER = 8'd67;
-  localparam [CALC_PC_W-1:0] CALC_ENTRY_STEP = 8'd83;
-
-  // ---------------------------------------------------------------------------
-  // Instruction fields: op, a, b, d
-  // ---------------------------------------------------------------------------
-  localparam integer CALC_OP_W = 3;
-  localparam integer CALC_SRC_W = 5;
-  localparam integer CALC_DST_W = 5;
-  localparam integer CALC_INSN_W = CALC_OP_W + 2 * CALC_SRC_W + CALC_DST_W;
-
-  localparam [CALC_OP_W-1:0] OP_END = 3'd0;
-  localparam [CALC_OP_W-1:0] OP_FROM = 3'd1;  // d = float(integer operand a)
-  localparam [CALC_OP_W-1:0] OP_MUL = 3'd2;
-  localparam [CALC_OP_W-1:0] OP_ADD = 3'd3;
-  localparam [CALC_OP_W-1:0] OP_SUB = 3'd4;
-  localparam [CALC_OP_W-1:0] OP_RECIP = 3'd5;
-  localparam [CALC_OP_W-1:0] OP_TOINT = 3'd6;  // integer result d = round(a)
-  localparam [CALC_OP_W-1:0] OP_LESS = 3'd7;  // flag d = a < b, both positive
-
-  // Registers 0 to 15, constants from 16
-  localparam [CALC_SRC_W-1:0] R0 = 5'd0;
-  localparam [CALC_SRC_W-1:0] R1 = 5'd1;
-  localparam [CALC_SRC_W-1:0] R2 = 5'd2;
-  localparam [CALC_SRC_W-1:0] R3 = 5'd3;
-  localparam [CALC_SRC_W-1:0] R4 = 5'd4;
-  localparam [CALC_SRC_W-1:0] R5 = 5'd5;
-  localparam [CALC_SRC_W-1:0] R6 = 5'd6;
-  localparam [CALC_SRC_W-1:0] R7 = 5'd7;
-  localparam [CALC_SRC_W-1:0] R8 = 5'd8;
-  localparam [CALC_SRC_W-1:0] R9 = 5'd9;
-  localparam [CALC_SRC_W-1:0] R10 = 5'd10;
-  localparam [CALC_SRC_W-1:0] R11 = 5'd11;
-  localparam [CALC_SRC_W-1:0] R12 = 5'd12;
-  localparam [CALC_SRC_W-1:0] R13 = 5'd13;
-  localparam [CALC_SRC_W-1:0] R14 = 5'd14;
-  localparam [CALC_SRC_W-1:0] K_ONE = 5'd16;
-  localparam [CALC_SRC_W-1:0] K_TWO = 5'd17;
-  localparam [CALC_SRC_W-1:0] K_MU_LSB = 5'd18;
-  localparam [CALC_SRC_W-1:0] K_Q14 = 5'd19;
-  localparam [CALC_SRC_W-1:0] K_NEG_Q14 = 5'd20;
-  localparam [CALC_SRC_W-1:0] K_HALF_Q14 = 5'd21;
-  localparam [CALC_SRC_W-1:0] K_NEG_HALF_Q14 = 5'd22;
-  localparam [CALC_SRC_W-1:0] K_SIXTH_Q14 = 5'd23;
-  localparam [CALC_SRC_W-1:0] K_NEG_SIXTH_Q14 = 5'd24;
-  localparam [CALC_SRC_W-1:0] K_GAIN_SCALE = 5'd25;
-  localparam [CALC_SRC_W-1:0] K_CORR_SCALE = 5'd26;
-  localparam [CALC_SRC_W-1:0] K_NEG_STEP_SCALE = 5'd27;
-
-  localparam [CALC_SRC_W-1:0] R_ENERGY = R6;
-  localparam [CALC_SRC_W-1:0] R_POWER = R7;
-
-  localparam integer CALC_NUM_REGS = 16;
-  localparam integer CALC_REG_AW = 4;
-  localparam [CALC_SRC_W-1:0] CALC_CONST_BASE = 5'd16;
-
-  // Integer operands
-  localparam [CALC_SRC_W-1:0] I_CORR_RE = 5'd0;
-  localparam [CALC_SRC_W-1:0] I_CORR_IM = 5'd1;
-  localparam [CALC_SRC_W-1:0] I_U_ENERGY = 5'd2;
-  localparam [CALC_SRC_W-1:0] I_F_ENERGY = 5'd3;
-  localparam [CALC_SRC_W-1:0] I_CORR_MIN = 5'd4;
-  localparam [CALC_SRC_W-1:0] I_AG_RE = 5'd5;
-  localparam [CALC_SRC_W-1:0] I_AG_IM = 5'd6;
-  localparam [CALC_SRC_W-1:0] I_BG = 5'd7;
-  localparam [CALC_SRC_W-1:0] I_GAIN_MIN = 5'd8;
-  localparam [CALC_SRC_W-1:0] I_GAIN_MAX = 5'd9;
-  localparam [CALC_SRC_W-1:0] I_MU = 5'd10;
-  localparam [CALC_SRC_W-1:0] I_ENERGY = 5'd11;
-  localparam [CALC_SRC_W-1:0] I_DD = 5'd12;
-  localparam [CALC_SRC_W-1:0] I_GG = 5'd13;
-  localparam [CALC_SRC_W-1:0] I_UD_RE = 5'd14;
-  localparam [CALC_SRC_W-1:0] I_UD_IM = 5'd15;
-  localparam [CALC_SRC_W-1:0] I_UG_RE = 5'd16;
-  localparam [CALC_SRC_W-1:0] I_UG_IM = 5'd17;
-  localparam [CALC_SRC_W-1:0] I_DG_RE = 5'd18;
-  localparam [CALC_SRC_W-1:0] I_DG_IM = 5'd19;
-  localparam [CALC_SRC_W-1:0] I_DY_RE = 5'd20;
-  localparam [CALC_SRC_W-1:0] I_DY_IM = 5'd21;
-  localparam [CALC_SRC_W-1:0] I_GY_RE = 5'd22;
-  localparam [CALC_SRC_W-1:0] I_GY_IM = 5'd23;
-  localparam [CALC_SRC_W-1:0] I_TAU = 5'd24;
-
-  // Integer results and flags
-  localparam [CALC_DST_W-1:0] D_TAP_M1 = 5'd0;
-  localparam [CALC_DST_W-1:0] D_TAP_0 = 5'd1;
-  localparam [CALC_DST_W-1:0] D_TAP_1 = 5'd2;
-  localparam [CALC_DST_W-1:0] D_TAP_2 = 5'd3;
-  localparam [CALC_DST_W-1:0] D_GI_RE = 5'd4;
-  localparam [CALC_DST_W-1:0] D_GI_IM = 5'd5;
-  localparam [CALC_DST_W-1:0] D_STEP = 5'd6;
-  localparam [CALC_DST_W-1:0] D_GIF_RE = 5'd7;
-  localparam [CALC_DST_W-1:0] D_GIF_IM = 5'd8;
-  localparam [CALC_DST_W-1:0] D_CORR_WEAK = 5'd0;
-  localparam [CALC_DST_W-1:0] D_GAIN_LOW = 5'd1;
-  localparam [CALC_DST_W-1:0] D_GAIN_HIGH = 5'd2;
-
-  localparam [CALC_SRC_W-1:0] NONE = 5'd0;
+  `include "vl_cap_calc_defs.vh"
 
   // ---------------------------------------------------------------------------
   // Constants, binary32
@@ -193,210 +82,7 @@ module vl_cap_calc (
     end
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Program store
-  // ---------------------------------------------------------------------------
-  // Rows stand in issue order, with independent terms interleaved to cover
-  // the unit latencies. Every operation keeps its operands, their order and
-  // its rounding, so each result is the one that row order gives.
-  function [CALC_INSN_W-1:0] calc_rom;
-    input [CALC_PC_W-1:0] pc;
-    begin
-      case (pc)
-        // |c|^2 * 65536 < CORR_MIN * Bu * Ef
-        8'd0:  calc_rom = {OP_FROM, I_CORR_RE, NONE, R0};
-        8'd1:  calc_rom = {OP_FROM, I_CORR_IM, NONE, R1};
-        8'd2:  calc_rom = {OP_FROM, I_U_ENERGY, NONE, R2};
-        8'd3:  calc_rom = {OP_FROM, I_F_ENERGY, NONE, R3};
-        8'd4:  calc_rom = {OP_MUL, R0, R0, R4};
-        8'd5:  calc_rom = {OP_MUL, R1, R1, R0};
-        8'd6:  calc_rom = {OP_MUL, R2, R3, R1};
-        8'd7:  calc_rom = {OP_FROM, I_CORR_MIN, NONE, R2};
-        8'd8:  calc_rom = {OP_ADD, R4, R0, R3};
-        8'd9:  calc_rom = {OP_MUL, R1, R2, R0};
-        8'd10: calc_rom = {OP_MUL, R3, K_CORR_SCALE, R1};
-        8'd11: calc_rom = {OP_LESS, R1, R0, D_CORR_WEAK};
-        8'd12: calc_rom = {OP_END, NONE, NONE, NONE};
-
-        // Lagrange taps of mu, Q2.14
-        8'd13: calc_rom = {OP_FROM, I_MU, NONE, R0};
-        8'd14: calc_rom = {OP_MUL, R0, K_MU_LSB, R1};
-        8'd15: calc_rom = {OP_ADD, R1, K_ONE, R0};
-        8'd16: calc_rom = {OP_SUB, R1, K_ONE, R2};
-        8'd17: calc_rom = {OP_SUB, R1, K_TWO, R3};
-        8'd18: calc_rom = {OP_MUL, R0, R1, R6};
-        8'd19: calc_rom = {OP_MUL, R0, R2, R5};
-        8'd20: calc_rom = {OP_MUL, R1, R2, R4};
-        8'd21: calc_rom = {OP_MUL, R6, R2, R0};
-        8'd22: calc_rom = {OP_MUL, R5, R3, R1};
-        8'd23: calc_rom = {OP_MUL, R4, R3, R2};
-        8'd24: calc_rom = {OP_MUL, R6, R3, R7};
-        8'd25: calc_rom = {OP_MUL, R0, K_SIXTH_Q14, R6};
-        8'd26: calc_rom = {OP_MUL, R1, K_HALF_Q14, R5};
-        8'd27: calc_rom = {OP_MUL, R2, K_NEG_SIXTH_Q14, R4};
-        8'd28: calc_rom = {OP_MUL, R7, K_NEG_HALF_Q14, R0};
-        8'd29: calc_rom = {OP_TOINT, R6, NONE, D_TAP_2};
-        8'd30: calc_rom = {OP_TOINT, R5, NONE, D_TAP_0};
-        8'd31: calc_rom = {OP_TOINT, R4, NONE, D_TAP_M1};
-        8'd32: calc_rom = {OP_TOINT, R0, NONE, D_TAP_1};
-        8'd33: calc_rom = {OP_END, NONE, NONE, NONE};
-
-        // A = Ag - tau v2 is the gain product moved to the final delay.
-        // gi = Bg * conj(A) / |A|^2, then |A| * 64 against GAIN_MIN and
-        // GAIN_MAX times Bg, squared.
-        8'd34: calc_rom = {OP_FROM, I_TAU, NONE, R3};
-        8'd35: calc_rom = {OP_FROM, I_DY_RE, NONE, R4};
-        8'd36: calc_rom = {OP_FROM, I_DY_IM, NONE, R0};
-        8'd37: calc_rom = {OP_FROM, I_AG_RE, NONE, R1};
-        8'd38: calc_rom = {OP_MUL, R3, K_MU_LSB, R2};  // tau
-        8'd39: calc_rom = {OP_FROM, I_AG_IM, NONE, R3};
-        8'd40: calc_rom = {OP_FROM, I_BG, NONE, R5};
-        8'd41: calc_rom = {OP_MUL, R4, R2, R6};
-        8'd42: calc_rom = {OP_MUL, R0, R2, R4};
-        8'd43: calc_rom = {OP_FROM, I_GAIN_MIN, NONE, R0};
-        8'd44: calc_rom = {OP_MUL, R5, R5, R2};  // Bg^2
-        8'd45: calc_rom = {OP_FROM, I_GAIN_MAX, NONE, R7};
-        8'd46: calc_rom = {OP_MUL, R0, R0, R8};
-        8'd47: calc_rom = {OP_SUB, R1, R6, R0};  // Re A
-        8'd48: calc_rom = {OP_SUB, R3, R4, R1};  // Im A
-        8'd49: calc_rom = {OP_MUL, R7, R7, R6};
-        8'd50: calc_rom = {OP_MUL, R8, R2, R3};
-        8'd51: calc_rom = {OP_MUL, R0, R0, R4};
-        8'd52: calc_rom = {OP_MUL, R1, R1, R7};
-        8'd53: calc_rom = {OP_MUL, R6, R2, R8};
-        8'd54: calc_rom = {OP_ADD, R4, R7, R2};  // |A|^2
-        8'd55: calc_rom = {OP_RECIP, R2, NONE, R4};
-        8'd56: calc_rom = {OP_MUL, R2, K_GAIN_SCALE, R6};
-        8'd57: calc_rom = {OP_LESS, R6, R3, D_GAIN_LOW};
-        8'd58: calc_rom = {OP_LESS, R8, R6, D_GAIN_HIGH};
-        8'd59: calc_rom = {OP_MUL, R4, R5, R2};  // Bg / |A|^2
-        8'd60: calc_rom = {OP_MUL, R2, K_Q14, R5};
-        8'd61: calc_rom = {OP_MUL, R2, K_NEG_Q14, R3};
-        8'd62: calc_rom = {OP_MUL, R5, R0, R2};
-        8'd63: calc_rom = {OP_MUL, R3, R1, R5};
-        8'd64: calc_rom = {OP_TOINT, R2, NONE, D_GI_RE};
-        8'd65: calc_rom = {OP_TOINT, R5, NONE, D_GI_IM};
-        8'd66: calc_rom = {OP_END, NONE, NONE, NONE};
-
-        // E and P, exact integers to binary32, and gi_f = P conj(Ag) / |Ag|^2
-        // of the final y in the order of gi
-        8'd67: calc_rom = {OP_FROM, I_AG_RE, NONE, R0};
-        8'd68: calc_rom = {OP_FROM, I_AG_IM, NONE, R1};
-        8'd69: calc_rom = {OP_FROM, I_BG, NONE, R_POWER};
-        8'd70: calc_rom = {OP_FROM, I_ENERGY, NONE, R_ENERGY};
-        8'd71: calc_rom = {OP_MUL, R0, R0, R3};
-        8'd72: calc_rom = {OP_MUL, R1, R1, R4};
-        8'd73: calc_rom = {OP_ADD, R3, R4, R2};  // |Ag|^2
-        8'd74: calc_rom = {OP_RECIP, R2, NONE, R4};
-        8'd75: calc_rom = {OP_MUL, R4, R_POWER, R2};  // P / |Ag|^2
-        8'd76: calc_rom = {OP_MUL, R2, K_Q14, R5};
-        8'd77: calc_rom = {OP_MUL, R2, K_NEG_Q14, R3};
-        8'd78: calc_rom = {OP_MUL, R5, R0, R2};
-        8'd79: calc_rom = {OP_MUL, R3, R1, R5};
-        8'd80: calc_rom = {OP_TOINT, R2, NONE, D_GIF_RE};
-        8'd81: calc_rom = {OP_TOINT, R5, NONE, D_GIF_IM};
-        8'd82: calc_rom = {OP_END, NONE, NONE, NONE};
-
-        // Delay step of the fit y = G u + H du + K g with g eliminated first:
-        //   q = 1/(Q+1), s11 = P - |b|^2 q, r = 1/(D - |c|^2 q + 1)
-        //   w = v3 q, s = r (a - q b conj(c))
-        //   w1 = v1 - b w, w2 = v2 - c w
-        //   m = w1 - s w2, n = s11 r w2 - conj(s) w1
-        //   step = -256 Re(n conj(m)) / |m|^2
-        8'd83:   calc_rom = {OP_FROM, I_GG, NONE, R0};
-        8'd84:   calc_rom = {OP_FROM, I_DG_IM, NONE, R4};
-        8'd85:   calc_rom = {OP_FROM, I_DG_RE, NONE, R3};
-        8'd86:   calc_rom = {OP_FROM, I_DD, NONE, R7};
-        8'd87:   calc_rom = {OP_ADD, R0, K_ONE, R1};
-        8'd88:   calc_rom = {OP_MUL, R4, R4, R0};
-        8'd89:   calc_rom = {OP_MUL, R3, R3, R6};
-        8'd90:   calc_rom = {OP_FROM, I_UG_IM, NONE, R2};
-        8'd91:   calc_rom = {OP_RECIP, R1, NONE, R5};  // q
-        8'd92:   calc_rom = {OP_FROM, I_UG_RE, NONE, R1};
-        8'd93:   calc_rom = {OP_ADD, R6, R0, R8};
-        8'd94:   calc_rom = {OP_MUL, R2, R3, R10};
-        8'd95:   calc_rom = {OP_MUL, R2, R4, R0};
-        8'd96:   calc_rom = {OP_MUL, R1, R3, R9};
-        8'd97:   calc_rom = {OP_MUL, R1, R4, R11};
-        8'd98:   calc_rom = {OP_FROM, I_GY_IM, NONE, R6};
-        8'd99:   calc_rom = {OP_FROM, I_GY_RE, NONE, R12};
-        8'd100:  calc_rom = {OP_ADD, R9, R0, R13};
-        8'd101:  calc_rom = {OP_SUB, R10, R11, R0};
-        8'd102:  calc_rom = {OP_FROM, I_UD_IM, NONE, R11};
-        8'd103:  calc_rom = {OP_FROM, I_UD_RE, NONE, R9};
-        8'd104:  calc_rom = {OP_MUL, R8, R5, R10};
-        8'd105:  calc_rom = {OP_MUL, R6, R5, R8};  // Im w
-        8'd106:  calc_rom = {OP_MUL, R12, R5, R6};  // Re w
-        8'd107:  calc_rom = {OP_MUL, R13, R5, R12};
-        8'd108:  calc_rom = {OP_MUL, R0, R5, R13};
-        8'd109:  calc_rom = {OP_SUB, R7, R10, R0};
-        8'd110:  calc_rom = {OP_MUL, R4, R8, R7};
-        8'd111:  calc_rom = {OP_MUL, R4, R6, R10};
-        8'd112:  calc_rom = {OP_MUL, R3, R8, R4};
-        8'd113:  calc_rom = {OP_SUB, R9, R12, R14};
-        8'd114:  calc_rom = {OP_MUL, R3, R6, R9};
-        8'd115:  calc_rom = {OP_SUB, R11, R13, R3};
-        8'd116:  calc_rom = {OP_ADD, R0, K_ONE, R11};
-        8'd117:  calc_rom = {OP_MUL, R2, R8, R12};
-        8'd118:  calc_rom = {OP_MUL, R2, R6, R13};
-        8'd119:  calc_rom = {OP_ADD, R4, R10, R0};
-        8'd120:  calc_rom = {OP_MUL, R1, R8, R4};
-        8'd121:  calc_rom = {OP_SUB, R9, R7, R8};
-        8'd122:  calc_rom = {OP_MUL, R1, R6, R7};
-        8'd123:  calc_rom = {OP_RECIP, R11, NONE, R6};  // r
-        8'd124:  calc_rom = {OP_MUL, R1, R1, R9};
-        8'd125:  calc_rom = {OP_MUL, R2, R2, R1};
-        8'd126:  calc_rom = {OP_FROM, I_DY_RE, NONE, R2};
-        8'd127:  calc_rom = {OP_ADD, R4, R13, R10};
-        8'd128:  calc_rom = {OP_FROM, I_DY_IM, NONE, R4};
-        8'd129:  calc_rom = {OP_SUB, R2, R8, R11};  // Re w2
-        8'd130:  calc_rom = {OP_FROM, I_AG_IM, NONE, R13};
-        8'd131:  calc_rom = {OP_ADD, R9, R1, R2};
-        8'd132:  calc_rom = {OP_SUB, R4, R0, R1};  // Im w2
-        8'd133:  calc_rom = {OP_FROM, I_AG_RE, NONE, R0};
-        8'd134:  calc_rom = {OP_SUB, R7, R12, R4};
-        8'd135:  calc_rom = {OP_SUB, R13, R10, R12};  // Im w1
-        8'd136:  calc_rom = {OP_FROM, I_BG, NONE, R7};
-        8'd137:  calc_rom = {OP_MUL, R2, R5, R8};
-        8'd138:  calc_rom = {OP_SUB, R0, R4, R2};  // Re w1
-        8'd139:  calc_rom = {OP_SUB, R7, R8, R5};  // s11
-        8'd140:  calc_rom = {OP_MUL, R3, R6, R10};  // Im s
-        8'd141:  calc_rom = {OP_MUL, R14, R6, R9};  // Re s
-        8'd142:  calc_rom = {OP_MUL, R5, R6, R0};  // s11 r
-        8'd143:  calc_rom = {OP_MUL, R10, R1, R4};
-        8'd144:  calc_rom = {OP_MUL, R9, R1, R3};
-        8'd145:  calc_rom = {OP_MUL, R10, R11, R7};
-        8'd146:  calc_rom = {OP_MUL, R9, R11, R5};
-        8'd147:  calc_rom = {OP_MUL, R10, R12, R8};
-        8'd148:  calc_rom = {OP_MUL, R9, R2, R6};
-        8'd149:  calc_rom = {OP_MUL, R10, R2, R13};
-        8'd150:  calc_rom = {OP_MUL, R9, R12, R10};
-        8'd151:  calc_rom = {OP_MUL, R0, R11, R9};
-        8'd152:  calc_rom = {OP_ADD, R3, R7, R11};
-        8'd153:  calc_rom = {OP_SUB, R5, R4, R3};
-        8'd154:  calc_rom = {OP_MUL, R0, R1, R4};
-        8'd155:  calc_rom = {OP_ADD, R6, R8, R7};
-        8'd156:  calc_rom = {OP_SUB, R10, R13, R8};
-        8'd157:  calc_rom = {OP_SUB, R12, R11, R0};  // Im m
-        8'd158:  calc_rom = {OP_SUB, R2, R3, R1};  // Re m
-        8'd159:  calc_rom = {OP_SUB, R9, R7, R2};  // Re n
-        8'd160:  calc_rom = {OP_SUB, R4, R8, R3};  // Im n
-        8'd161:  calc_rom = {OP_MUL, R0, R0, R4};
-        8'd162:  calc_rom = {OP_MUL, R1, R1, R5};
-        8'd163:  calc_rom = {OP_MUL, R2, R1, R7};
-        8'd164:  calc_rom = {OP_MUL, R3, R0, R8};
-        8'd165:  calc_rom = {OP_ADD, R5, R4, R3};  // |m|^2
-        8'd166:  calc_rom = {OP_ADD, R7, R8, R0};  // Re(n conj(m))
-        8'd167:  calc_rom = {OP_RECIP, R3, NONE, R1};
-        8'd168:  calc_rom = {OP_MUL, R0, R1, R7};
-        8'd169:  calc_rom = {OP_MUL, R7, K_NEG_STEP_SCALE, R0};
-        8'd170:  calc_rom = {OP_TOINT, R0, NONE, D_STEP};
-        8'd171:  calc_rom = {OP_END, NONE, NONE, NONE};
-        default: calc_rom = {OP_END, NONE, NONE, NONE};
-      endcase
-    end
-  endfunction
-
+  // Program entry points
   function [CALC_PC_W-1:0] calc_entry;
     input [2:0] prog;
     begin
@@ -522,6 +208,15 @@ module vl_cap_calc (
   assign calc_issue = (calc_state == CALC_RUN) && (calc_insn_op != OP_END) && !calc_hold;
 
   // Fetch and program end
+  wire                   calc_enter = (calc_state == CALC_IDLE) && calc_start;
+  wire [  CALC_PC_W-1:0] calc_fetch_pc = calc_enter ? calc_entry(calc_prog) : calc_pc;
+  wire [CALC_INSN_W-1:0] calc_fetched;
+
+  vl_cap_prog u_prog (
+      .prog_pc  (calc_fetch_pc),
+      .prog_insn(calc_fetched)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       calc_state <= CALC_IDLE;
@@ -530,13 +225,12 @@ module vl_cap_calc (
       calc_done  <= 1'b0;
     end else begin
       calc_done <= 1'b0;
-      if ((calc_state == CALC_IDLE) && calc_start) begin
+      if (calc_enter || calc_issue) begin
+        calc_insn <= calc_fetched;
+        calc_pc   <= calc_fetch_pc + 1'b1;
+      end
+      if (calc_enter) begin
         calc_state <= CALC_RUN;
-        calc_insn  <= calc_rom(calc_entry(calc_prog));
-        calc_pc    <= calc_entry(calc_prog) + 1'b1;
-      end else if (calc_issue) begin
-        calc_insn <= calc_rom(calc_pc);
-        calc_pc   <= calc_pc + 1'b1;
       end else if ((calc_state == CALC_RUN) && (calc_insn_op == OP_END) && !(|calc_slot_valid)) begin
         calc_state <= CALC_IDLE;
         calc_done  <= 1'b1;
