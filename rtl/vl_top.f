@@ -2,6 +2,7 @@
 rtl/common/vl_rst_sync.v
 rtl/common/vl_ram_1r1w.v
 rtl/common/vl_ram_sp.v
+rtl/common/vl_ram_rows.v
 rtl/common/vl_cordic_vec.v
 rtl/common/vl_cordic_rot.v
 rtl/common/vl_proto_rom.v

@@ -34,3 +34,5 @@ bind vl_nwt vl_nwt_chk #(
 ) u_nwt_chk (.*);
 
 bind vl_nwt_solve vl_nwt_solve_chk #(.NUM_COLS(NUM_COLS)) u_solve_chk (.*);
+
+bind vl_ram_rows vl_ram_rows_chk #(.ADDR_W(ADDR_W)) u_rows_chk (.*);
