@@ -129,6 +129,8 @@ module vl_cap #(
 
   // unit starts, one cycle each, the final pass on cap_err_go
   reg                              cap_corr_go;
+  reg                              cap_corr_stop;
+  reg                              cap_corr_seen;
   reg                              cap_div_go;
   reg                              cap_calc_go;
   reg         [               2:0] cap_calc_prog;
@@ -150,6 +152,7 @@ module vl_cap #(
   wire        [   VL_SAMPLE_W-1:0] calc_gif_re;
   wire        [   VL_SAMPLE_W-1:0] calc_gif_im;
   // verilator lint_on UNUSEDSIGNAL
+  wire                             cap_rec_corr;
   wire                             cap_rec_last;
   wire                             cap_rec_start;
   wire                             cap_in_idle;
@@ -158,6 +161,7 @@ module vl_cap #(
   wire                             cap_in_farrow;
 
   wire                             corr_done;
+  wire                             cap_corr_end;
   wire        [     CAP_LAG_W-1:0] corr_lag;
   wire                             corr_edge;
   wire                             div_done;
@@ -188,6 +192,7 @@ module vl_cap #(
       cap_regain       <= 1'b0;
       cap_busy         <= 1'b0;
       cap_corr_go      <= 1'b0;
+      cap_corr_stop    <= 1'b0;
       cap_div_go       <= 1'b0;
       cap_calc_go      <= 1'b0;
       cap_calc_prog    <= CAP_PROG_CORR;
@@ -195,6 +200,7 @@ module vl_cap #(
       cap_err_go       <= 1'b0;
     end else begin
       cap_corr_go   <= 1'b0;
+      cap_corr_stop <= 1'b0;
       cap_div_go    <= 1'b0;
       cap_calc_go   <= 1'b0;
       cap_farrow_go <= 1'b0;
@@ -209,25 +215,30 @@ module vl_cap #(
             cap_busy  <= 1'b1;
           end
         end
+
+        // The correlator starts during recording and may finish before it.
+        // A capture rejected at the end of recording stops it, and its
+        // result is then never used.
         CAP_RECORD: begin
+          if (cap_rec_corr) cap_corr_go <= 1'b1;
           if (cap_rec_last) cap_state <= CAP_CHECK;
         end
         CAP_CHECK: begin
           if (cap_end_reason != CAP_OK) begin
             cap_state        <= CAP_FINISH;
             cap_final_reason <= cap_end_reason;
+            cap_corr_stop    <= 1'b1;
           end else begin
-            cap_state   <= CAP_CORR;
-            cap_corr_go <= 1'b1;
+            cap_state <= CAP_CORR;
           end
         end
 
         // coarse delay and its quality
         CAP_CORR: begin
-          if (corr_done && corr_edge) begin
+          if (cap_corr_end && corr_edge) begin
             cap_state        <= CAP_FINISH;
             cap_final_reason <= CAP_REJ_CORR;
-          end else if (corr_done) begin
+          end else if (cap_corr_end) begin
             cap_state <= CAP_PREP;
           end
         end
@@ -331,6 +342,19 @@ module vl_cap #(
   // and the final pass runs once more at the same delay and taps, which
   // gives the same y and forms E with the new gi.
   assign cap_gi_take = (cap_state == CAP_POWER) && calc_done && calc_gi_miss && !cap_regain;
+
+  // correlator done in this capture
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_corr_seen <= 1'b0;
+    end else if (cap_rec_start) begin
+      cap_corr_seen <= 1'b0;
+    end else if (corr_done) begin
+      cap_corr_seen <= 1'b1;
+    end
+  end
+
+  assign cap_corr_end = corr_done || cap_corr_seen;
 
   // ===========================================================================
   // Settings, sampled at the start
@@ -502,6 +526,7 @@ module vl_cap #(
       .clk           (clk),
       .rst_n         (rst_n),
       .corr_start    (cap_corr_go),
+      .corr_stop     (cap_corr_stop),
       .corr_u_rd_en  (corr_u_rd_en),
       .corr_u_rd_addr(corr_u_rd_addr),
       .corr_u_data   (cap_u_rdata),
@@ -623,10 +648,11 @@ module vl_cap #(
   // ===========================================================================
   // Recording and memories
   // ===========================================================================
+  // correlator reads from recording to CAP_CORR
   assign cap_rec_start = (cap_state == CAP_IDLE) && seq_cap_start;
   assign cap_in_idle   = (cap_state == CAP_IDLE);
   assign cap_in_record = (cap_state == CAP_RECORD);
-  assign cap_in_corr   = (cap_state == CAP_CORR);
+  assign cap_in_corr   = (cap_state >= CAP_RECORD) && (cap_state <= CAP_CORR);
   assign cap_in_farrow = (cap_state == CAP_FARROW) || (cap_state == CAP_FINAL);
   assign cap_pass_go   = cap_farrow_go || cap_err_go;
 
@@ -651,6 +677,7 @@ module vl_cap #(
       .rec_busy        (cap_busy),
       .rec_u_write     (cap_u_write),
       .rec_f_write     (cap_f_write),
+      .rec_corr_start  (cap_rec_corr),
       .rec_last        (cap_rec_last),
       .rec_reason      (cap_end_reason),
       .corr_u_rd_en    (corr_u_rd_en),

@@ -6,6 +6,7 @@ module vl_cap_corr (
     input wire rst_n,
 
     input wire corr_start,
+    input wire corr_stop,
 
     // capture memory reads, data one cycle later
     output wire        corr_u_rd_en,
@@ -117,6 +118,10 @@ module vl_cap_corr (
       corr_u_addr <= {CORR_AW{1'b0}};
       corr_f_addr <= {CORR_AW{1'b0}};
       corr_done   <= 1'b0;
+    end else if (corr_stop) begin
+      // the next start clears the sums
+      corr_state <= CORR_IDLE;
+      corr_done  <= 1'b0;
     end else begin
       corr_done <= 1'b0;
       case (corr_state)

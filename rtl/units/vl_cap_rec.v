@@ -21,7 +21,7 @@ module vl_cap_rec #(
     // configuration
     input wire [31:0] reg_cap_cfg,
 
-    // phase of the capture unit, one at a time
+    // capture unit phases, the correlator's from recording on
     input wire rec_start,
     input wire rec_idle,
     input wire rec_record,
@@ -32,6 +32,7 @@ module vl_cap_rec #(
     // recording
     output wire       rec_u_write,
     output wire       rec_f_write,
+    output wire       rec_corr_start,
     output wire       rec_last,
     output reg  [3:0] rec_reason,
 
@@ -102,6 +103,17 @@ module vl_cap_rec #(
   localparam [VL_REASON_W-1:0] CAP_REJ_GAP = 4'd2;
   localparam [VL_REASON_W-1:0] CAP_REJ_UFLOW = 4'd3;
   localparam [VL_REASON_W-1:0] CAP_REJ_BYPASS = 4'd4;
+
+  // The correlator's first pass reads f from f[16] on at one word a cycle,
+  // as fast as the writer, and its later passes and u reads trail further.
+  // It starts two cycles after f[288] is written, so the writer of each
+  // memory leads every read by more than one 256-word macro row, and the
+  // two never address one row in the same cycle.
+  localparam integer CAP_ROW_WORDS = 256;
+  localparam integer CAP_CORR_F_FIRST = 2 * VL_CAP_HIST;
+  localparam integer CAP_CORR_MARGIN = 16;
+  localparam integer CAP_CORR_LEAD_INT = CAP_ROW_WORDS + CAP_CORR_F_FIRST + CAP_CORR_MARGIN;
+  localparam [CAP_AW-1:0] CAP_CORR_LEAD = CAP_CORR_LEAD_INT[CAP_AW-1:0];
 
   localparam [1:0] CAP_MEM_U = 2'd0;
   localparam [1:0] CAP_MEM_F = 2'd1;
@@ -209,6 +221,7 @@ module vl_cap_rec #(
 
   assign rec_u_write = cap_u_write;
   assign rec_f_write = cap_f_write;
+  assign rec_corr_start = cap_f_write_dup && (cap_f_cnt == CAP_CORR_LEAD);
   assign rec_last = cap_f_write_dup && (cap_f_cnt == CAP_F_LAST);
 
   always @(posedge clk or negedge rst_n) begin
@@ -264,14 +277,16 @@ module vl_cap_rec #(
   // ===========================================================================
   // Memory ports
   // ===========================================================================
-  // Capture writes, then one pass at a time. The engine and the register
-  // window reach the memories only while the unit is idle, the engine first.
-  // A window read that loses answers zero, because the register block
-  // refuses CAP_DATA reads while the engine is busy.
-  reg                  cap_u_en;
-  reg  [   CAP_AW-1:0] cap_u_addr;
-  reg                  cap_f_en;
-  reg  [   CAP_AW-1:0] cap_f_addr;
+  // The recorder writes u and f on a port of its own. Their read port serves
+  // the correlator from its start in recording on, then one pass at a time.
+  // The engine and the register window reach the memories only while the
+  // unit is idle, the engine first. A window read that loses answers zero,
+  // because the register block refuses CAP_DATA reads while the engine is
+  // busy.
+  reg                  cap_u_rd_en;
+  reg  [   CAP_AW-1:0] cap_u_rd_addr;
+  reg                  cap_f_rd_en;
+  reg  [   CAP_AW-1:0] cap_f_rd_addr;
   reg                  cap_y_en;
   reg                  cap_y_we;
   reg  [   CAP_AW-1:0] cap_y_addr;
@@ -298,36 +313,30 @@ module vl_cap_rec #(
   assign cap_win_addr = reg_cap_rd_index[CAP_AW-1:0];
 
   always @(*) begin
-    cap_u_en   = 1'b0;
-    cap_u_addr = cap_u_cnt;
+    cap_u_rd_en   = 1'b0;
+    cap_u_rd_addr = corr_u_rd_addr;
     if (rec_idle) begin
-      cap_u_en   = cap_eng_rd || cap_win_u;
-      cap_u_addr = cap_eng_rd ? nwt_cap_rd_addr : cap_win_addr;
-    end else if (rec_record) begin
-      cap_u_en = cap_u_write;
+      cap_u_rd_en   = cap_eng_rd || cap_win_u;
+      cap_u_rd_addr = cap_eng_rd ? nwt_cap_rd_addr : cap_win_addr;
     end else if (rec_corr) begin
-      cap_u_en   = corr_u_rd_en;
-      cap_u_addr = corr_u_rd_addr;
+      cap_u_rd_en = corr_u_rd_en;
     end else if (rec_farrow) begin
-      cap_u_en   = farrow_u_rd_en;
-      cap_u_addr = farrow_u_rd_addr;
+      cap_u_rd_en   = farrow_u_rd_en;
+      cap_u_rd_addr = farrow_u_rd_addr;
     end
   end
 
   always @(*) begin
-    cap_f_en   = 1'b0;
-    cap_f_addr = cap_f_cnt;
+    cap_f_rd_en   = 1'b0;
+    cap_f_rd_addr = corr_f_rd_addr;
     if (rec_idle) begin
-      cap_f_en   = cap_win_f;
-      cap_f_addr = cap_win_addr;
-    end else if (rec_record) begin
-      cap_f_en = cap_f_write;
+      cap_f_rd_en   = cap_win_f;
+      cap_f_rd_addr = cap_win_addr;
     end else if (rec_corr) begin
-      cap_f_en   = corr_f_rd_en;
-      cap_f_addr = corr_f_rd_addr;
+      cap_f_rd_en = corr_f_rd_en;
     end else if (rec_farrow) begin
-      cap_f_en   = farrow_f_rd_en;
-      cap_f_addr = farrow_f_rd_addr;
+      cap_f_rd_en   = farrow_f_rd_en;
+      cap_f_rd_addr = farrow_f_rd_addr;
     end
   end
 
@@ -344,30 +353,32 @@ module vl_cap_rec #(
     end
   end
 
-  vl_ram_sp #(
+  vl_ram_rows #(
       .DEPTH (CAP_U_WORDS),
       .WIDTH (CAP_IQ_W),
       .ADDR_W(CAP_U_AW)
   ) u_u_ram (
-      .clk  (clk),
-      .en   (cap_u_en),
-      .we   (cap_u_write),
-      .addr (cap_u_addr[CAP_U_AW-1:0]),
-      .wdata(cap_u_s1),
-      .rdata(cap_u_rdata)
+      .clk    (clk),
+      .wr_en  (cap_u_write),
+      .wr_addr(cap_u_cnt[CAP_U_AW-1:0]),
+      .wr_data(cap_u_s1),
+      .rd_en  (cap_u_rd_en),
+      .rd_addr(cap_u_rd_addr[CAP_U_AW-1:0]),
+      .rd_data(cap_u_rdata)
   );
 
-  vl_ram_sp #(
+  vl_ram_rows #(
       .DEPTH (CAP_F_WORDS),
       .WIDTH (CAP_RAW_W),
       .ADDR_W(CAP_F_AW)
   ) u_f_ram (
-      .clk  (clk),
-      .en   (cap_f_en),
-      .we   (cap_f_write),
-      .addr (cap_f_addr[CAP_F_AW-1:0]),
-      .wdata(cap_adc_s1),
-      .rdata(cap_f_rdata)
+      .clk    (clk),
+      .wr_en  (cap_f_write),
+      .wr_addr(cap_f_cnt[CAP_F_AW-1:0]),
+      .wr_data(cap_adc_s1),
+      .rd_en  (cap_f_rd_en),
+      .rd_addr(cap_f_rd_addr[CAP_F_AW-1:0]),
+      .rd_data(cap_f_rdata)
   );
 
   vl_ram_sp #(
@@ -386,7 +397,7 @@ module vl_cap_rec #(
   // Address bits above a memory's depth stay unconnected below 8,192 samples
   wire [3*CAP_AW-1:0] cap_addr_unused;
 
-  assign cap_addr_unused = {cap_u_addr, cap_f_addr, cap_y_addr};
+  assign cap_addr_unused = {cap_u_rd_addr, cap_f_rd_addr, cap_y_addr};
 
   assign rec_u_data      = cap_u_rdata;
   assign rec_f_data      = cap_f_rdata;
