@@ -34,7 +34,7 @@ module vl_cap_corr (
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam integer CORR_PAR = 16;  // lags per pass
+  localparam integer CORR_PAR = 32;  // lags per pass
   localparam integer CORR_GROUPS = VL_CAP_LAGS / CORR_PAR;
   localparam integer CORR_GROUP_W = $clog2(CORR_GROUPS);
   localparam integer CORR_LAG_W = $clog2(VL_CAP_LAGS);
@@ -262,7 +262,7 @@ module vl_cap_corr (
   // ===========================================================================
   // Lag line
   // ===========================================================================
-  // Entry i pairs f[n + 8 + 16*group + i] with u[n] in corr_u_s1.
+  // Entry i pairs f[n + 8 + 32*group + i] with u[n] in corr_u_s1.
   reg [CORR_PAR*CORR_RAW_W-1:0] corr_line_s1;
   reg [CORR_PAR*CORR_RAW_W-1:0] corr_cross_s1;
   reg [          CORR_IQ_W-1:0] corr_u_s1;
