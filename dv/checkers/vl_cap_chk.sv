@@ -30,7 +30,10 @@ module vl_cap_chk #(
     input logic [15:0] calc_gif_im,
     input logic [15:0] cap_d,
     input logic [15:0] cap_step,
-    input logic [ 5:0] corr_lag
+    input logic [ 5:0] corr_lag,
+    input logic        cap_corr_go,
+    input logic        cap_corr_stop,
+    input logic        corr_done
 );
 
   // Recording and up to five passes over the capture (four fit passes and
@@ -353,6 +356,33 @@ module vl_cap_chk #(
       cap_delay
   )))
   else $error("results changed without cap_done");
+
+  // ---------------------------------------------------------------------------
+  // Correlator run
+  // ---------------------------------------------------------------------------
+  // The correlator starts during recording, once per capture, and its run
+  // ends with its done or with the stop of a capture rejected at the end of
+  // recording. It must be idle when the capture ends, or the next start
+  // would be lost and a late done taken for the next capture's.
+  logic chk_corr_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) chk_corr_run <= 1'b0;
+    else if (cap_corr_go) chk_corr_run <= 1'b1;
+    else if (corr_done || cap_corr_stop) chk_corr_run <= 1'b0;
+  end
+
+  a_corr_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_corr_go |-> cap_busy && !chk_corr_run)
+  else $error("correlator started while it runs or outside a capture");
+
+  a_corr_done :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_done |-> chk_corr_run)
+  else $error("correlator done without a run");
+
+  a_corr_idle_end :
+  assert property (@(posedge clk) disable iff (!rst_n) (cap_done || cap_reject) |-> !chk_corr_run)
+  else $error("capture ended while the correlator runs");
 
   // ---------------------------------------------------------------------------
   // Memory ports
