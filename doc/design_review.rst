@@ -365,3 +365,56 @@ R6-9    A test listed as a known failure passed CI    high       A listed test c
         whatever made it fail, a model mismatch, an              targets it misses are exactly those its line    test failed by hand for three other causes
         assertion or a time-out included                         names (test plan, section 4.7)
 ======  ============================================  =========  ==============================================  ==========================================
+
+7. Review of the capture timing
+===============================
+
+The final interpolation pass of section 7.2 made every capture longer than a
+frame of 32,768 slots with four passes, so the evaluation capture waited two
+frame starts and the first ``ITER`` advance came later than the 295,892
+cycles stated before. The capture was shortened by overlapping the binary32
+programs, by running the coarse correlation during recording over macro
+rows that take a write and a read in one cycle, and by 32 correlator lags
+per pass. That plan was reviewed before the RTL changed, by working its
+cycle budgets and the rejection order through concrete cases, and the
+findings below include that review. The results of sections 7.2 and 7.3
+are unchanged.
+
+======  ============================================  =========  ==============================================  ==========================================
+ID      Failing case                                  Severity   Fix                                             Test or run
+======  ============================================  =========  ==============================================  ==========================================
+R7-1    A four-pass capture took 34,361 cycles from   high       Capture shortened to 26,123 cycles with four    ``iter_first_passes``, ``iter_first_white``
+        ``F + 400``, more than a frame, so the                   passes and 30,311 with a second final           and every ``iter_cycles`` run judge the
+        first ``ITER`` advance came 297,035 cycles               pass, so every capture ends before the next     first advance against 295,892 cycles,
+        after ``ADAPT_EN`` (334,048 on a white                   frame start and a missed gain check of the      ``make targets``
+        input, whose Gram capture missed its gain                Gram capture no longer moves the reference
+        check and pushed the reference capture a                 capture
+        frame later)
+R7-2    ``STATE.ENGINE`` moved from 2 to 3 at the     medium     The capture unit flags the end of recording     ``adapt_cfg_edge`` (``PLANT_DELAY`` 140 and
+        ``PLANT_DELAY`` in force at ``F + 400``,                 and the sequencer aligns on that flag alone     116 written at ``F + 400``, 140 at
+        one edge before the capture unit samples                 (section 11.5)                                  ``F + 401``, no write)
+        ``CAP_CFG``, so a write completing at
+        ``F + 400`` moved the change 12 cycles off
+        the last raw sample
+R7-3    An in-order sequencer that issues its END     high       A program ends only when no result is in        every ``adapt_`` test, bit-exact against
+        at once reports done before its last                     flight, one edge after the last write, so       the model
+        results are written, so taps, the delay                  ``calc_gi_miss`` is valid when ``calc_done``
+        step and the gain-miss flag would be stale               rises as before
+R7-4    A one-cycle end-of-recording flag is lost     medium     The sequencer also aligns on the flag in the    the bound checker of the sequencer;
+        when a mode change is first seen in the                  cycle that starts a drain                       ``adapt_freeze``, ``adapt_mode`` and
+        same cycle, so the state would stay 2                                                                    ``adapt_restore`` drain through the
+        through the alignment                                                                                    change, not in that exact cycle
+R7-5    A correlation verdict taken before            medium     Recording runs on by itself, CLIP, GAP, UFLOW   ``adapt_gap_corr``, ``adapt_gap_corr_1k``,
+        recording ends could report CORR for a                   and BYPASS are judged at its end first, and a   ``adapt_gap_corr_8k`` (late gap and late
+        capture that must be GAP or CLIP, or stop                capture rejected there stops the correlator     clipping with the peak at lag 63)
+        recording early. At 1,024 samples the                    and never uses its result. A correlation that
+        correlation still runs when recording ends               ends first is kept until then
+R7-6    The first advance after ``ADAPT_EN`` still    low        None. The Gram path needs five frames, so the   known issue in the README
+        needs five frames for the Gram path and one              250,000 target cannot be met from a late
+        wait of up to a frame, so it stays above                 ``ADAPT_EN`` with this schedule. The later
+        250,000 cycles                                           intervals meet it
+R7-7    No test compares the binary32 results bit     low        None in the test list. The old and new          ``adapt_align``, ``adapt_align_narrow``;
+        for bit with the old sequencer, and the                  sequencers were compared side by side on        the side-by-side run was a scratch run,
+        model allows a different evaluation order                30,000 random operand sets with no              not part of the suite
+                                                                 difference
+======  ============================================  =========  ==============================================  ==========================================

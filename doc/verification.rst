@@ -379,9 +379,13 @@ Checker               Bound to          Rules
                                         where allowed, capture window reads, clamped fields
 ``vl_seq_chk``        ``vl_seq``        frame timing, commit apply and bound, bank ownership of host
                                         and engine, trial, accept, rollback and restore, CFR hold,
-                                        capture and step scheduling, drive-bounded judgement, status
+                                        capture and step scheduling, aligning from exactly one edge
+                                        after the end of recording, drive-bounded judgement, status
                                         bits, ``irq`` and counters
 ``vl_cap_chk``        ``vl_cap``        one capture at a time with one end, cycle and pass bounds,
+                                        one end of recording per capture, in the cycle of the last
+                                        raw sample of the ``PLANT_DELAY`` sampled at its start, one
+                                        correlator run per capture and none left at its end,
                                         each delay step and the final delay from the fitted step,
                                         the final pass last, a second final pass only after a gain
                                         miss and at the same delay, the reported gain that of the
@@ -393,6 +397,7 @@ Checker               Bound to          Rules
 ``vl_nwt_solve_chk``  ``vl_nwt_solve``  solve handshake and cycle bound, reads and writes in range,
                                         every step entry written once and none after a failed
                                         solve, accumulator and pass hazards
+``vl_ram_rows_chk``   ``vl_ram_rows``   no write and read of one macro row in the same cycle
 ====================  ================  ==============================================================
 
 The fair-share checker holds the timing rules of section 5 of the interface
