@@ -33,45 +33,21 @@ module vl_ram_rows #(
     if (DEPTH * WIDTH <= RAM_FLOP_BITS) begin : g_flops
 
       // =======================================================================
-      // Flop array
+      // Flop array, which has a write and a read port of its own
       // =======================================================================
-      reg [WIDTH-1:0] ram_mem     [0:DEPTH-1];
-      reg [WIDTH-1:0] ram_rd_data;
-
-      // Write port
-      always @(posedge clk) begin
-        if (wr_en) begin
-          ram_mem[wr_addr] <= wr_data;
-        end
-      end
-
-      // Read port
-      // An array short of a power of two reads zero past its last row, so
-      // that no x reaches the read port. The range test stands in the read
-      // itself, because the elaboration check does not follow it through a
-      // wire.
-      if (DEPTH < (1 << ADDR_W)) begin : g_rd_short
-        localparam integer RAM_LAST = DEPTH - 1;
-        localparam [ADDR_W-1:0] RAM_LAST_ADDR = RAM_LAST[ADDR_W-1:0];
-
-        always @(posedge clk) begin
-          if (rd_en) begin
-            if (rd_addr <= RAM_LAST_ADDR) begin
-              ram_rd_data <= ram_mem[rd_addr];
-            end else begin
-              ram_rd_data <= {WIDTH{1'b0}};
-            end
-          end
-        end
-      end else begin : g_rd_full
-        always @(posedge clk) begin
-          if (rd_en) begin
-            ram_rd_data <= ram_mem[rd_addr];
-          end
-        end
-      end
-
-      assign rd_data = ram_rd_data;
+      vl_ram_1r1w #(
+          .DEPTH (DEPTH),
+          .WIDTH (WIDTH),
+          .ADDR_W(ADDR_W)
+      ) u_flops (
+          .clk    (clk),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(rd_data)
+      );
 
     end else begin : g_macros
 
