@@ -417,4 +417,9 @@ R7-7    No test compares the binary32 results bit     low        None in the tes
         for bit with the old sequencer, and the                  sequencers were compared side by side on        the side-by-side run was a scratch run,
         model allows a different evaluation order                30,000 random operand sets with no              not part of the suite
                                                                  difference
+R7-8    With the shorter captures, 4 of the 26        low        None in the design. The run is listed as a      ``iter_cycles_passes`` (known failure,
+        captures of ``iter_cycles_passes`` record                known failure on that check, and its            ``make targets``), ``iter_first_passes``
+        symbols of its 130 MHz carrier that align in             intervals and first advance are still judged
+        two passes, so it no longer shows four
+        passes on every capture
 ======  ============================================  =========  ==============================================  ==========================================

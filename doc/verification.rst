@@ -925,8 +925,10 @@ Test                    Stimulus and checks
                         four interpolation passes, unless its first fitted step is within 4/256
                         sample, which ends the alignment. With ``+FOUR_PASSES`` every alignment
                         and every reference and evaluation capture must last as long as the
-                        others of its kind, within 64 edges. Every capture of the last run took
-                        four passes (34,340 to 34,380 edges). ``iter_first_passes`` of
+                        others of its kind, within 64 edges. In the last run 22 of the 26
+                        reference and evaluation captures took four passes (26,099 to 26,132
+                        edges) and 4 took two (17,268 to 17,299), so the run is a known failure
+                        (section 4.7). ``iter_first_passes`` of
                         ``make test`` runs it on another seed with ``+INTERVALS=0``.
 ======================  ==========================================================================
 
@@ -1290,6 +1292,9 @@ Test                    Make target       Result of the last run
 ``fsc_papr_long3``      ``make targets``  PAPR 7.01 dB, ``cfr_oob`` -53.0 dBc, and the
                                           ``SHARE`` of the class-0 carrier tracks the
                                           matched filter to 0.50 dB, at its limit
+``iter_cycles_passes``  ``make targets``  ``capture_spans``: 4 of 26 captures took two
+                                          passes, every interval within 250,000 (longest
+                                          205,436), first advance 256,127
 ======================  ================  ==================================================
 
 A 255-tap class-0 prototype falls only about 23 dB at the band edge of a
@@ -1866,7 +1871,7 @@ The proofs leave out the following:
 9. Layout and equivalence
 =========================
 
-``make synth`` counts 754,878 cells in the full-size design of the current
+``make synth`` counts 800,131 cells in the full-size design of the current
 RTL. A design past 40,000 cells is laid out unit by unit or at reduced sizes, so ``make
 pnr`` lays it out unit by unit. Every unit is synthesized at the slow
 corner on its own, placed and routed by the stock OpenROAD flow on ASAP7 with
@@ -1977,10 +1982,12 @@ of the synthesized netlist and the start-from-X check are separate targets
 The cells, area, slacks and equivalence result of each unit are given with
 the measured results ("Villarrica-DPD", section 4). One ``make pnr`` call on
 a clean clone of the current RTL (``PNR_PARALLEL=4``, ``JOBS=2``) laid out
-all eight units in 8 minutes. Every unit met setup, hold, recovery and
-removal at both corners, routed with no DRC violation and was proved equal
-to its RTL. The smallest margins are +52.4 ps of WC setup (``vl_fsc``),
-+5.2 ps of BC hold (``vl_cap``) and +35.9 ps of BC removal (``vl_seq``). A
+all eight units in 21 minutes beside a ``make targets`` run. Every unit met
+setup, hold, recovery and removal at both corners, routed with no DRC
+violation and was proved equal to its RTL. The smallest margins are
++52.4 ps of WC setup and +5.5 ps of BC hold (``vl_fsc``) and +36.8 ps of BC
+removal (``vl_seq``). The capture unit grew from 135,822 to 179,376 cells
+with the 32-lag correlator, and its margins grew too. A
 layout of ``vl_fsc`` with the reset timed had missed WC setup by 17.1 ps on
 the path from ``seq_commit_pending`` into the threshold of the loaded CFR
 context, which the RTL now cuts by saturating both threshold sums before the
