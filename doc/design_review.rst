@@ -372,7 +372,7 @@ R6-9    A test listed as a known failure passed CI    high       A listed test c
 The final interpolation pass of section 7.2 made every capture longer than a
 frame of 32,768 slots with four passes, so the evaluation capture waited two
 frame starts and the first ``ITER`` advance came later than the 295,892
-cycles stated before. The capture was shortened by overlapping the binary32
+cycles of R4-12. The capture was shortened by overlapping the binary32
 programs, by running the coarse correlation during recording over macro
 rows that take a write and a read in one cycle, and by 32 correlator lags
 per pass. That plan was reviewed before the RTL changed, by working its
@@ -400,21 +400,22 @@ R7-3    An in-order sequencer that issues its END     high       A program ends 
         at once reports done before its last                     flight, one edge after the last write, so       the model
         results are written, so taps, the delay                  ``calc_gi_miss`` is valid when ``calc_done``
         step and the gain-miss flag would be stale               rises as before
-R7-4    A one-cycle end-of-recording flag is lost     medium     The sequencer also aligns on the flag in the    the bound checker of the sequencer;
+R7-4    A one-cycle end-of-recording flag is lost     medium     The sequencer also aligns on the flag in the    the bound checker of the sequencer.
         when a mode change is first seen in the                  cycle that starts a drain                       ``adapt_freeze``, ``adapt_mode`` and
         same cycle, so the state would stay 2                                                                    ``adapt_restore`` drain through the
         through the alignment                                                                                    change, not in that exact cycle
-R7-5    A correlation verdict taken before            medium     Recording runs on by itself, CLIP, GAP, UFLOW   ``adapt_gap_corr``, ``adapt_gap_corr_1k``,
-        recording ends could report CORR for a                   and BYPASS are judged at its end first, and a   ``adapt_gap_corr_8k`` (late gap and late
-        capture that must be GAP or CLIP, or stop                capture rejected there stops the correlator     clipping with the peak at lag 63)
-        recording early. At 1,024 samples the                    and never uses its result. A correlation that
-        correlation still runs when recording ends               ends first is kept until then
-R7-6    The first advance after ``ADAPT_EN`` still    low        None. The Gram path needs five frames, so the   known issue in the README
-        needs five frames for the Gram path and one              250,000 target cannot be met from a late
-        wait of up to a frame, so it stays above                 ``ADAPT_EN`` with this schedule. The later
-        250,000 cycles                                           intervals meet it
-R7-7    No test compares the binary32 results bit     low        None in the test list. The old and new          ``adapt_align``, ``adapt_align_narrow``;
-        for bit with the old sequencer, and the                  sequencers were compared side by side on        the side-by-side run was a scratch run,
+R7-5    A correlation verdict taken before            medium     Recording runs to its end by itself. CLIP,      ``adapt_gap_corr``, ``adapt_gap_corr_1k``,
+        recording ends could report CORR for a                   GAP, UFLOW and BYPASS are judged there first,   ``adapt_gap_corr_8k`` (late gap and late
+        capture that must be GAP or CLIP, or stop                and a capture rejected there stops the          clipping with the peak at lag 63)
+        recording early. At 1,024 samples the                    correlator and never uses its result. A
+        correlation still runs when recording ends               correlation that ends first is kept until then
+R7-6    The first advance after ``ADAPT_EN`` still    low        None. The Gram path needs five frames, so from  known issue in the README
+        needs five frames for the Gram path and one              a late ``ADAPT_EN`` the 250,000 target is met
+        wait of up to a frame, so with four-pass                 only with captures as short as those of the
+        captures it stays above 250,000 cycles                   composite (``iter_cycles``). The later
+                                                                 intervals meet it
+R7-7    No test compares the binary32 results bit     low        None in the test list. The old and new          ``adapt_align``, ``adapt_align_narrow``.
+        for bit with the old sequencer, and the                  sequencers were compared side by side on        The side-by-side run was a scratch run,
         model allows a different evaluation order                30,000 random operand sets with no              not part of the suite
                                                                  difference
 R7-8    With the shorter captures, 4 of the 26        low        None in the design. The run is listed as a      ``iter_cycles_passes`` (known failure,

@@ -1203,9 +1203,10 @@ capture and ends it with ``cap_done`` or ``cap_reject`` and
 and ``cap_delay``. It raises ``cap_rec_end`` for one cycle, in the cycle in
 which the last raw feedback sample of the capture is at the ADC port, and
 ``vl_seq`` takes the end of recording from it alone, so that the engine state
-follows the ``PLANT_DELAY`` that the capture uses. While ``vl_cap`` is idle, ``vl_nwt`` reads ``u`` and the
-aligned ``y`` of one index through ``nwt_cap_rd_*`` and gets both one cycle
-later on ``cap_u_rd_data`` and ``cap_y_rd_data``.
+follows the ``PLANT_DELAY`` that the capture uses. While ``vl_cap`` is idle,
+``vl_nwt`` reads ``u`` and the aligned ``y`` of one index through
+``nwt_cap_rd_*`` and gets both one cycle later on ``cap_u_rd_data`` and
+``cap_y_rd_data``.
 
 ``seq_nwt_start`` starts a Newton step that reads the committed bank
 ``seq_coef_committed`` through the actuator's second read port

@@ -925,11 +925,9 @@ Test                    Stimulus and checks
                         four interpolation passes, unless its first fitted step is within 4/256
                         sample, which ends the alignment. With ``+FOUR_PASSES`` every alignment
                         and every reference and evaluation capture must last as long as the
-                        others of its kind, within 64 edges. In the last run 22 of the 26
-                        reference and evaluation captures took four passes (26,099 to 26,132
-                        edges) and 4 took two (17,268 to 17,299), so the run is a known failure
-                        (section 4.7). ``iter_first_passes`` of
-                        ``make test`` runs it on another seed with ``+INTERVALS=0``.
+                        others of its kind, within 64 edges. The run is a known failure on that
+                        check (section 4.7). ``iter_first_passes`` of ``make test`` runs it on
+                        another seed with ``+INTERVALS=0``.
 ======================  ==========================================================================
 
 4.2 Fair-share tests
@@ -1871,13 +1869,14 @@ The proofs leave out the following:
 9. Layout and equivalence
 =========================
 
-``make synth`` counts 800,131 cells in the full-size design of the current
-RTL. A design past 40,000 cells is laid out unit by unit or at reduced sizes, so ``make
-pnr`` lays it out unit by unit. Every unit is synthesized at the slow
-corner on its own, placed and routed by the stock OpenROAD flow on ASAP7 with
-the macros of the platform, and its routed netlist is proved equal to its
-RTL by the equivalence checker. ``make pnr`` runs outside CI. The commands of
-the synthesis, layout and equivalence tools come from ``tools/``.
+The full-size design of the current RTL holds about 800,000 cells after
+``make synth`` ("Villarrica-DPD", section 4). A design past 40,000 cells is
+laid out unit by unit or at reduced sizes, so ``make pnr`` lays it out unit
+by unit. Every unit is synthesized at the slow corner on its own, placed and
+routed by the stock OpenROAD flow on ASAP7 with the macros of the platform,
+and its routed netlist is proved equal to its RTL by the equivalence
+checker. ``make pnr`` runs outside CI. The commands of the synthesis, layout
+and equivalence tools come from ``tools/``.
 
 9.1 Units and sizes
 -------------------
@@ -1900,7 +1899,8 @@ Unit        Size        Widest datapath laid out
 ``vl_cpg``  default     six 16x16 complex pulse products and the
                         subtraction sum
 ``vl_act``  default     28 complex MACs and the limiter
-``vl_cap``  default     64-lag correlation and the gain fit products
+``vl_cap``  default     correlator of 32 lags per pass and the gain fit
+                        products
 ``vl_fsc``  default     eight-carrier downmix and CIC, binary32
                         evaluation, weight divider and pulse synthesis
 ``vl_nwt``  default     16 complex Gram MACs and the binary32 solve
@@ -1984,14 +1984,11 @@ the measured results ("Villarrica-DPD", section 4). One ``make pnr`` call on
 a clean clone of the current RTL (``PNR_PARALLEL=4``, ``JOBS=2``) laid out
 all eight units in 21 minutes beside a ``make targets`` run. Every unit met
 setup, hold, recovery and removal at both corners, routed with no DRC
-violation and was proved equal to its RTL. The smallest margins are
-+52.4 ps of WC setup and +5.5 ps of BC hold (``vl_fsc``) and +36.8 ps of BC
-removal (``vl_seq``). The capture unit grew from 135,822 to 179,376 cells
-with the 32-lag correlator, and its margins grew too. A
-layout of ``vl_fsc`` with the reset timed had missed WC setup by 17.1 ps on
-the path from ``seq_commit_pending`` into the threshold of the loaded CFR
-context, which the RTL now cuts by saturating both threshold sums before the
-update select (design review, R6-8).
+violation and was proved equal to its RTL. A layout of ``vl_fsc`` with the
+reset timed had missed WC setup by 17.1 ps on the path from
+``seq_commit_pending`` into the threshold of the loaded CFR context, which
+the RTL now cuts by saturating both threshold sums before the update select
+(design review, R6-8).
 
 10. Mutants
 ===========
