@@ -917,7 +917,11 @@ Test                    Stimulus and checks
                         with ``+INTERVALS=0`` at a receiver latency of 130.07 samples, where
                         every capture of its seed also runs all four passes. Near half a sample
                         of fractional delay the captures of a white input are rejected (CORR or
-                        GAIN), so the latency is kept near a whole sample.
+                        GAIN), so the latency is kept near a whole sample. ``+BAND`` keeps
+                        the Gaussian input within that fraction of the sample rate (two-sided
+                        width, so 0.2 is 96 MHz wide), and ``+RMS`` sets its level in LSB.
+                        ``+CAP_PASSES`` makes the capture checker print the fit passes, final
+                        passes, length and reason code of every capture as it ends.
 ``iter_cycles_passes``  As ``iter_cycles``, with one 4.8 Msym/s carrier at 130 MHz instead of the
                         composite (``+NARROW``). Beyond 120 MHz the central difference ``du``
                         carries the envelope slope of such a carrier with a negative weight, so

@@ -347,6 +347,21 @@ module vl_cap_chk #(
         calc_gif_re
     );
 
+  // ---------------------------------------------------------------------------
+  // Pass report
+  // ---------------------------------------------------------------------------
+  // +CAP_PASSES prints the fit and final passes of every capture as it ends,
+  // with reason 0 for an accepted capture.
+  logic chk_report;
+
+  initial chk_report = $test$plusargs("CAP_PASSES");
+
+  always_ff @(posedge clk) begin
+    if (rst_n && chk_report && (cap_done || cap_reject))
+      $display("cap_chk: capture ended at %0t after %0d cycles, %0d fit passes, %0d final passes, reason %0d",
+               $time, chk_age + 1, chk_passes, chk_finals, cap_reason);
+  end
+
   int chk_reach;
 
   assign chk_reach = int'($signed(cap_delay)) - (int'(corr_lag) - 32) * 256;
