@@ -1542,6 +1542,195 @@
   endtask
 
   // ==========================================================================
+  // adapt_drain_edge: mode change first seen at the end of recording
+  // ==========================================================================
+  localparam int DRAIN_MAX_CYCLES = 1200000;
+  localparam int DRAIN_POLL_READS = 8;       // reads each side of the CTRL write
+  localparam int DRAIN_ADAPT_OFF  = 0;
+  localparam int DRAIN_BYPASS_ON  = 1;
+  localparam int DRAIN_KINDS      = 2;
+  localparam int DRAIN_OFFSETS    = 4;
+
+  // Edges from the edge that takes the last raw sample to the edge that
+  // completes the CTRL write. The sequencer first sees the new value at the
+  // edge after the write.
+  localparam int DRAIN_WRITE_AT[DRAIN_OFFSETS] = '{-2, -1, 0, 1};
+
+  // Cover name of a case, with E the edge that takes the last raw sample
+  function string drain_case_name(int kind, int offset);
+    int    seen = DRAIN_WRITE_AT[offset] + EDGE_TAKEN;
+    string edge_name = "E";
+    if (seen > 0) edge_name = $sformatf("E+%0d", seen);
+    if (seen < 0) edge_name = $sformatf("E-%0d", -seen);
+    return $sformatf("%s, first seen at %s", kind == DRAIN_BYPASS_ON ? "bypass entered" :
+                     "ADAPT_EN cleared", edge_name);
+  endfunction
+
+  // One STATE read near edge E. Reads of cycles before E must show the
+  // capture, the first read from E on the alignment, and later ones the
+  // alignment or idle.
+  task drain_state(bit [31:0] value, int frame, int change, string what, inout int low,
+                   inout int high);
+    int sampled = master.done_edge - EDGE_READ_SAMPLE - frame;
+    int state = int'(value[STATE_ENGINE+:4]);
+    note_state(value, master.done_edge);
+    if (sampled < change) begin
+      low = sampled;
+      if (state != ENGINE_CAPTURE)
+        tb_error($sformatf("%s: STATE.ENGINE %0d at edge F+%0d, expected 2 until the last raw sample at F+%0d",
+                           what, state, sampled, change));
+    end else if (high == EDGE_UNSEEN) begin
+      high = sampled;
+      if (state != ENGINE_ALIGN)
+        tb_error($sformatf("%s: STATE.ENGINE %0d at edge F+%0d, expected 3 from the last raw sample at F+%0d",
+                           what, state, sampled, change));
+    end else if (state != ENGINE_ALIGN && state != ENGINE_IDLE)
+      tb_error($sformatf("%s: STATE.ENGINE %0d at edge F+%0d, expected 3 or idle after the mode change",
+                         what, state, sampled));
+  endtask
+
+  // Gram and discarded captures leave the results registers at reset
+  task drain_result(bit [11:0] addr, string register, string what);
+    bit [31:0] value;
+    reg_read(addr, value);
+    if (value != 0)
+      tb_error($sformatf("%s: %s %08x after a discarded Gram capture, expected its reset value 0",
+                         what, register, value));
+  endtask
+
+  // One STEP_ONLY Gram capture of frame start F and a CTRL write placed
+  // against edge E. STATE is read back to back up to the write and from
+  // the write on, phase 1 moving the reads after it by one edge, so that
+  // the two phases of a case read every cycle that the write leaves free.
+  task drain_edge_case(int kind, int offset, int phase);
+    int        frame_length = 1 << frame_log2;
+    int        last_raw = cap_depth + CAP_RAW_EXTRA - 1;
+    int        entries[ENGINE_STATES];
+    int        rejects[REASON_GAIN+1];
+    int        frame;
+    int        lead;
+    int        change;
+    int        written;
+    int        first_done;
+    int        low = EDGE_UNSEEN;
+    int        high = EDGE_UNSEEN;
+    bit [31:0] next;
+    bit [31:0] value;
+    bit [31:0] stat;
+    bit [31:0] ginv;
+    bit [31:0] delay;
+    string     name = drain_case_name(kind, offset);
+    string     what = $sformatf("%s, phase %0d", name, phase);
+
+    frame = (edge_now() / frame_length + 2) * frame_length;
+    run_until(frame - frame_length / 2);
+    adapt_enable(1'b0, 1'b1);
+    run_until(frame - frame_length / 4);
+    measure_call_lead(lead);
+    change = raw_taken_edge(0, PLANT_DELAY_RESET, last_raw);
+    written = frame + change + DRAIN_WRITE_AT[offset];
+
+    // STATE up to the write
+    first_done = written - EDGE_READ_SPACING * DRAIN_POLL_READS;
+    for (int read = 0; read < DRAIN_POLL_READS; read++) begin
+      transfer_at(1'b0, REG_STATE, '0, first_done + EDGE_READ_SPACING * read, lead, what, value);
+      drain_state(value, frame, change, what, low, high);
+    end
+
+    // mode change
+    next = ctrl;
+    if (kind == DRAIN_ADAPT_OFF) next[CTRL_ADAPT_EN] = 1'b0;
+    else next[CTRL_DPD_BYPASS] = 1'b1;
+    mode_change_edge = written;
+    transfer_at(1'b1, REG_CTRL, next, written, lead, what, value);
+    if (master.done_edge == written) cover_hit(name);
+
+    // STATE from the write on
+    first_done = written + EDGE_READ_SPACING + phase;
+    for (int read = 0; read < DRAIN_POLL_READS; read++) begin
+      transfer_at(1'b0, REG_STATE, '0, first_done + EDGE_READ_SPACING * read, lead, what, value);
+      drain_state(value, frame, change, what, low, high);
+    end
+    figure($sformatf("drain_edge %s", what), $sformatf(
+           "CTRL written at edge F+%0d, last raw sample taken at edge F+%0d, STATE 2 up to edge F+%0d, 3 from edge F+%0d",
+           written - frame, change, low, high));
+
+    // the alignment completes, then idle with no Newton step
+    entries = engine_entries;
+    wait_engine(ENGINE_IDLE, ITERATION_TIMEOUT, {what, " drain"});
+    if (engine != ENGINE_IDLE) return;
+    figure($sformatf("drain_edge %s drain", what), $sformatf(
+           "idle first read at edge F+%0d, %0d edges after the last raw sample",
+           engine_entry_edge - frame, engine_entry_edge - frame - change));
+    poll_for(QUIET_FRAMES << frame_log2);
+    if (engine != ENGINE_IDLE)
+      tb_error($sformatf("%s: STATE.ENGINE %0d after the drain, expected idle", what, engine));
+    for (int index = 0; index < ENGINE_STATES; index++)
+      if (index != ENGINE_IDLE && engine_entries[index] != entries[index])
+        tb_error($sformatf("%s: STATE.ENGINE %0d entered after the mode change", what, index));
+    if (state_word[STATE_TRIAL] || state_word[STATE_COEF_ACTIVE] || state_word[STATE_COEF_COMMIT])
+      tb_error($sformatf("%s: STATE %08x, expected bank 0 active and committed with no trial",
+                         what, state_word));
+
+    // The iteration is abandoned with no trial active, so nothing finishes
+    // and nothing is restored
+    expect_count(CNT_ITER, 0, {what, ": ITER"});
+    expect_count(CNT_ACCEPT, 0, {what, ": ACCEPT"});
+    expect_count(CNT_ROLLBACK, 0, {what, ": ROLLBACK"});
+    expect_count(CNT_RESTORE, 0, {what, ": RESTORE"});
+    expect_count(CNT_SOLVE_FAIL, 0, {what, ": SOLVE_FAIL"});
+    expect_count(CNT_REJ_BYPASS, 0, {what, ": REJ_BYPASS"});
+    expect_status(ST_ITER_DONE, 1'b0, "ITER_DONE");
+    expect_status(ST_ACCEPT, 1'b0, "ACCEPT");
+    expect_status(ST_ROLLBACK, 1'b0, "ROLLBACK");
+    expect_status(ST_SOLVE_FAIL, 1'b0, "SOLVE_FAIL");
+    reg_read(REG_ADP_STAT, stat);
+    if (stat[STAT_HALVINGS+:4] != 0)
+      tb_error($sformatf("%s: h is %0d with no rollback", what, stat[STAT_HALVINGS+:4]));
+    drain_result(REG_ADP_EREF, "ADP_EREF", what);
+    drain_result(REG_ADP_ETRIAL, "ADP_ETRIAL", what);
+    drain_result(REG_ADP_PREF, "ADP_PREF", what);
+    drain_result(REG_ADP_PTRIAL, "ADP_PTRIAL", what);
+
+    // no candidate written into bank 1, which reset left at zero
+    for (int order = 1; order <= dpd_order; order++)
+      for (int tap = 0; tap < dpd_memory; tap++) begin
+        reg_read(coef_addr(1, order, tap), value);
+        if (value != 0)
+          tb_error($sformatf("%s: bank 1 a[%0d][%0d] %08x, expected 0 with no Newton step", what,
+                             order, tap, value));
+      end
+
+    // Whether a discarded capture reports its gain and delay is not stated,
+    // so they are only recorded
+    for (int reason = REASON_CLIP; reason <= REASON_GAIN; reason++)
+      read_count(CNT_REJ_CLIP + reason - REASON_CLIP, rejects[reason]);
+    reg_read(REG_ADP_GINV, ginv);
+    reg_read(REG_ADP_DELAY, delay);
+    figure($sformatf("drain_edge %s results", what), $sformatf(
+           "ADP_STAT %08x, ADP_GINV %08x, ADP_DELAY %0d/256, rejections CLIP %0d GAP %0d UFLOW %0d CORR %0d GAIN %0d",
+           stat, ginv, shortint'(delay[15:0]), rejects[REASON_CLIP], rejects[REASON_GAP],
+           rejects[REASON_UFLOW], rejects[REASON_CORR], rejects[REASON_GAIN]));
+
+    // the capture ran to its last raw sample
+    if (phase == 0) cfg_edge_raw(what, frame, PLANT_DELAY_RESET, EDGE_WRITTEN[0]);
+  endtask
+
+  task test_adapt_drain_edge();
+    bit first = 1'b1;
+    cfg_edge_setup();
+    if (!$test$plusargs("MAX_CYCLES=")) max_cycles = DRAIN_MAX_CYCLES;
+    for (int kind = 0; kind < DRAIN_KINDS; kind++)
+      for (int offset = 0; offset < DRAIN_OFFSETS; offset++)
+        for (int phase = 0; phase < EDGE_PHASES; phase++) begin
+          if (finished) return;
+          cfg_edge_segment(first);
+          first = 1'b0;
+          drain_edge_case(kind, offset, phase);
+        end
+  endtask
+
+  // ==========================================================================
   // adapt_gap_corr: late gap and late clipping with the peak at the lag edge
   // ==========================================================================
   localparam int  LATE_FRAME_LOG2      = 10;

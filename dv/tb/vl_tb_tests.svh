@@ -1637,6 +1637,7 @@ class vl_tests extends vl_env;
       "adapt_sample": test_adapt_sample();
       "adapt_align": test_adapt_align();
       "adapt_cfg_edge": test_adapt_cfg_edge();
+      "adapt_drain_edge": test_adapt_drain_edge();
       "adapt_gap_corr": test_adapt_gap_corr();
       "soak":        test_soak();
       default:       end_test({"unknown test ", test_name});
