@@ -1559,18 +1559,19 @@
   // Cover name of a case, with E the edge that takes the last raw sample
   function string drain_case_name(int kind, int offset);
     int    seen = DRAIN_WRITE_AT[offset] + EDGE_TAKEN;
+    string change = "ADAPT_EN cleared";
     string edge_name = "E";
+    if (kind == DRAIN_BYPASS_ON) change = "bypass entered";
     if (seen > 0) edge_name = $sformatf("E+%0d", seen);
     if (seen < 0) edge_name = $sformatf("E-%0d", -seen);
-    return $sformatf("%s, first seen at %s", kind == DRAIN_BYPASS_ON ? "bypass entered" :
-                     "ADAPT_EN cleared", edge_name);
+    return $sformatf("%s, first seen at %s", change, edge_name);
   endfunction
 
   // One STATE read near edge E. Reads of cycles before E must show the
   // capture, the first read from E on the alignment, and later ones the
   // alignment or idle.
   task drain_state(bit [31:0] value, int frame, int change, string what, inout int low,
-                   inout int high);
+                   inout int high, inout int first_state);
     int sampled = master.done_edge - EDGE_READ_SAMPLE - frame;
     int state = int'(value[STATE_ENGINE+:4]);
     note_state(value, master.done_edge);
@@ -1581,6 +1582,7 @@
                            what, state, sampled, change));
     end else if (high == EDGE_UNSEEN) begin
       high = sampled;
+      first_state = state;
       if (state != ENGINE_ALIGN)
         tb_error($sformatf("%s: STATE.ENGINE %0d at edge F+%0d, expected 3 from the last raw sample at F+%0d",
                            what, state, sampled, change));
@@ -1600,8 +1602,8 @@
 
   // One STEP_ONLY Gram capture of frame start F and a CTRL write placed
   // against edge E. STATE is read back to back up to the write and from
-  // the write on, phase 1 moving the reads after it by one edge, so that
-  // the two phases of a case read every cycle that the write leaves free.
+  // the write on. Phase 1 moves the reads after the write by one edge, so
+  // the two runs of a case together read both cycles that follow it.
   task drain_edge_case(int kind, int offset, int phase);
     int        frame_length = 1 << frame_log2;
     int        last_raw = cap_depth + CAP_RAW_EXTRA - 1;
@@ -1614,6 +1616,7 @@
     int        first_done;
     int        low = EDGE_UNSEEN;
     int        high = EDGE_UNSEEN;
+    int        first_state = EDGE_UNSEEN;
     bit [31:0] next;
     bit [31:0] value;
     bit [31:0] stat;
@@ -1634,7 +1637,7 @@
     first_done = written - EDGE_READ_SPACING * DRAIN_POLL_READS;
     for (int read = 0; read < DRAIN_POLL_READS; read++) begin
       transfer_at(1'b0, REG_STATE, '0, first_done + EDGE_READ_SPACING * read, lead, what, value);
-      drain_state(value, frame, change, what, low, high);
+      drain_state(value, frame, change, what, low, high, first_state);
     end
 
     // mode change
@@ -1649,11 +1652,11 @@
     first_done = written + EDGE_READ_SPACING + phase;
     for (int read = 0; read < DRAIN_POLL_READS; read++) begin
       transfer_at(1'b0, REG_STATE, '0, first_done + EDGE_READ_SPACING * read, lead, what, value);
-      drain_state(value, frame, change, what, low, high);
+      drain_state(value, frame, change, what, low, high, first_state);
     end
     figure($sformatf("drain_edge %s", what), $sformatf(
-           "CTRL written at edge F+%0d, last raw sample taken at edge F+%0d, STATE 2 up to edge F+%0d, 3 from edge F+%0d",
-           written - frame, change, low, high));
+           "CTRL written at edge F+%0d, last raw sample taken at edge F+%0d, STATE 2 up to edge F+%0d, %0d at edge F+%0d",
+           written - frame, change, low, first_state, high));
 
     // the alignment completes, then idle with no Newton step
     entries = engine_entries;
