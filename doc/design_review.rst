@@ -400,10 +400,11 @@ R7-3    An in-order sequencer that issues its END     high       A program ends 
         at once reports done before its last                     flight, one edge after the last write, so       the model
         results are written, so taps, the delay                  ``calc_gi_miss`` is valid when ``calc_done``
         step and the gain-miss flag would be stale               rises as before
-R7-4    A one-cycle end-of-recording flag is lost     medium     The sequencer also aligns on the flag in the    the bound checker of the sequencer;
-        when a mode change is first seen in the                  cycle that starts a drain                       ``adapt_freeze``, ``adapt_mode`` and
-        same cycle, so the state would stay 2                                                                    ``adapt_restore`` drain through the
-        through the alignment                                                                                    change, not in that exact cycle
+R7-4    A one-cycle end-of-recording flag is lost     medium     The sequencer also aligns on the flag in the    ``adapt_drain_edge`` (``ADAPT_EN``
+        when a mode change is first seen in the                  cycle that starts a drain                       cleared and bypass entered, first seen
+        same cycle, so the state would stay 2                                                                    from one edge before to two edges after
+        through the alignment                                                                                    the last raw sample), the bound checker
+                                                                                                                 of the sequencer
 R7-5    A correlation verdict taken before            medium     Recording runs on by itself, CLIP, GAP, UFLOW   ``adapt_gap_corr``, ``adapt_gap_corr_1k``,
         recording ends could report CORR for a                   and BYPASS are judged at its end first, and a   ``adapt_gap_corr_8k`` (late gap and late
         capture that must be GAP or CLIP, or stop                capture rejected there stops the correlator     clipping with the peak at lag 63)

@@ -597,284 +597,307 @@ evaluation capture and the results kept through rejected captures are checked
 by the model from the ``N`` records, and the ACPR targets from the ``T``
 records.
 
-==================  ==============================================================================
-Test                Stimulus and checks
-==================  ==============================================================================
-``adapt_step``      ``STEP_ONLY`` with ``ADAPT_CONT`` clear. One capture, one step, then the
-                    engine must stay idle for three frames. ``ITER`` 1, no accept, rollback
-                    or failed solve, ``ITER_DONE`` set, bank 0 still committed and the
-                    identity set. ``adapt_step_low`` runs it with ``+LOW_DRIVE``, a stimulus
-                    peaking at 0.15 of full scale into the same amplifier drive, which
-                    weakens the higher orders. ``adapt_step_sing`` (``+NARROW``) replaces
-                    the four carriers with one 4.8 Msym/s carrier at 0 MHz, whose
-                    neighbouring memory taps are nearly equal, so the Gram matrix is close
-                    to singular. ``adapt_step_offc`` takes one 9.6 Msym/s carrier at
-                    28.8 MHz instead.
-``adapt_loop``      Two judged trials from the identity set. At least one accepted, ACPR
-                    at least 2 dB better than with the identity set, and, when the first
-                    trial was accepted, ``E_r/P_r`` of the last trial below that of the
-                    first.
-``adapt_clip``      Overdrive on the receiver from the start. ``REJ_CLIP`` counts every
-                    capture with reason 1, ``REJ_LIMIT`` stays clear after ``REJECT_LIMIT``
-                    rejections and is set after one more, with ``irq``, while ``ITER``
-                    stays 0 and ``ITER_DONE`` clear. Then overdrive during a trial only:
-                    rolled back with both reasons of ``ADP_STAT`` at 1 and ``h`` at 1,
-                    and ``ITER`` one higher with ``ITER_DONE`` set.
-``adapt_rollback``  Single iterations. A noise burst on the first three evaluation
-                    captures forces three rollbacks, with ``ROLLBACK``, ``h`` and the
-                    iteration count of ``ADP_STAT`` at 1, 2 and 3. The fourth is accepted
-                    and clears both. Each candidate is checked with the ``h`` of its
-                    solve, which shows the step halving, and each evaluation capture is
-                    a check point.
-``adapt_mode``      DPD bypass set with a trial active: the trial is rolled back before
-                    the engine is idle, no capture starts and ``REJ_BYPASS`` stays for
-                    four frames, and adaptation resumes when bypass is cleared.
-                    ``ADAPT_EN`` cleared in the Gram build, and again with a trial active.
-``adapt_host``      Coefficient writes and ``CMD.SWAP`` against every bank state: refused
-                    while the engine runs, with ``ADAPT_EN`` set, on the committed and the
-                    trial bank, and swaps of an engine-written bank. One host word makes
-                    the engine's candidate swappable. An engine write clears a bank's
-                    host-loaded flag. Writes tried right after ``ADAPT_EN`` is cleared are
-                    accepted only once ``STATE`` shows the engine idle.
-``adapt_uflow``     A pause of 8 slots, 1,024 slots after the frame start, in the evaluation
-                    capture. ``REJ_UFLOW`` and ``ROLLBACK`` count one, and both reasons
-                    of ``ADP_STAT`` are 3.
-``adapt_freeze``    CFR enabled with the four carriers, and ``CMD.COMMIT`` while the Gram
-                    capture runs. No capture until ``FREEZE_FRAMES`` frames after the
-                    applying frame start, the abandoned iteration is not counted, and
-                    an iteration completes after it.
-``adapt_gap``       CFR on the four carriers at threshold 0.33 with ``FSC_CFG`` and
-                    ``FSC_THR`` at their reset values (controller enabled), and
-                    ``adc_valid`` low for 8 edges, 2,000 edges into the raw window of the
-                    reference capture. ``REJ_GAP`` counts one with reason 2, no trial is
-                    swapped in, and the retried pair is judged.
-                    ``CFR_EFF``, read with every ``STATE`` poll, must not change from the
-                    last read in state 7 to the end of state 8. Changes between the
-                    rejection and the retry are counted, which shows the hold released.
-``adapt_build``     ``DPD_ORDER`` 3 and 9, ``DPD_MEMORY`` 1 and 6, ``CAP_DEPTH`` 1,024 and
-                    8,192, and ``DPD_ORDER`` 9 with ``DPD_MEMORY`` 6 (``adapt_ord3``,
-                    ``adapt_ord9``, ``adapt_mem1``, ``adapt_mem6``, ``adapt_cap1k``,
-                    ``adapt_cap8k``, ``adapt_max``), with ``PLANT_DELAY`` 100 and a latency
-                    of 117.7. One checked step, then one judged iteration.
-``adapt_reject``    One ``STEP_ONLY`` step at ``PLANT_DELAY`` 124 (delay 6.4), a check point.
-                    Then the receiver phase turns by 40 degrees and ``PLANT_DELAY`` 98
-                    against the plant latency of 130.4 puts the correlation peak at lag
-                    65.4, beyond the lag range. Gram captures are rejected until
-                    ``REJ_CORR`` moves, with reason 5 in ``ADP_STAT`` and ``CAP_REJECT``
-                    set. Then ``PLANT_DELAY`` 128 and ``GAIN_MIN`` 1.0, above the receiver
-                    gain of 0.71, until ``REJ_GAIN`` moves with reason 6. No other reject
-                    counter moves in either phase, no Gram build starts, no trial is
-                    swapped in and ``ITER`` stays 1. ``ADP_GINV`` and ``ADP_DELAY`` are
-                    read at every poll of both phases and with the engine idle after each,
-                    and must hold the values of the step's capture (a ``reject`` check
-                    point after each phase). Then one iteration at ``CAPTURE_INTERVAL`` 4,
-                    with the receiver gain halved, below the reset ``GAIN_MIN``, for its
-                    reference and then its evaluation capture, and the phase and latency
-                    moved by 40 degrees and 2 samples from the capture before. The rejected
-                    reference capture must be retried as a reference capture with no trial,
-                    and of the counts and ``ADP_STAT`` only ``REJ_GAIN`` and the reason (6)
-                    may change. The evaluation capture must end in one rollback with both
-                    reasons 6 and ``h`` 1. From each accepted capture to the end of the
-                    rejection after it, ``ADP_GINV`` and ``ADP_DELAY`` must hold that
-                    capture's values, which are checked against the plant (a ``held`` and
-                    a ``reject`` check point). The four powers are read with them and must
-                    hold their values from the step's check point, except that
-                    ``ADP_EREF`` and ``ADP_PREF`` take those of the accepted reference
-                    capture. ``ITER`` and ``ITER_DONE`` (cleared at the Gram build) stay
-                    through the rejected reference capture and advance at the failed
-                    evaluation. A further iteration is judged and ends with ``ITER`` two
-                    higher and the trial reason still 6, and its evaluation capture is a
-                    check point.
-``adapt_power``     One iteration. The stimulus drops by 3 dB once the trial is swapped in,
-                    between the reference and the evaluation capture. The pair must be
-                    repeated from the reference capture with the trial ended, ``ROLLBACK``
-                    and ``ACCEPT`` unchanged and ``h`` 0, and ``ADP_PTRIAL`` must show the
-                    drop against ``ADP_PREF``. ``ITER`` must stay and ``ITER_DONE`` stay
-                    clear. The repeated pair is then judged, and ``ITER`` advances by one
-                    with ``ITER_DONE`` set.
-``adapt_halve``     Single iterations with a noise burst on ten evaluation captures.
-                    ``ROLLBACK`` and the iteration count of ``ADP_STAT`` follow each
-                    round, and ``h`` rises to 8 and stays there. The last candidate is
-                    checked with ``h`` 8, and the number of coefficients that ``h`` 9 would
-                    change is written as a figure.
-``reset_adapt``     Single iterations, with a reset as soon as ``STATE.ENGINE`` shows the Gram
-                    capture, the alignment, the Gram build, the solve, the candidate write
-                    (polled back to back from the solve) and the evaluation capture with a
-                    trial active. After each reset, a transfer in the first cycle, every reset
-                    value and ``RESTORE``, and an engine that stays idle for a frame. Every
-                    restart must begin with a Gram capture. The last iteration is judged,
-                    its evaluation capture is a check point, and its candidate is checked
-                    against the identity set with ``h`` 0.
-``adapt_release``   CFR on the four carriers, ``CAPTURE_INTERVAL`` 4 and an ``adc_valid``
-                    gap in the reference capture, so that the hold is released for three
-                    frame starts before the retry. Run three times: budgets of 1 % and
-                    ``THR_STEP`` 32 (a threshold raise is waiting), budgets of 20 % (a
-                    weight update is waiting), and the controller off with a commit that
-                    moves carrier 0 by 1.5 MHz right after the rejection. The first change
-                    of ``CFR_EFF`` after the rejection must fall at a frame start after it
-                    and before the retry's frame start, which must be four frames after the
-                    rejected one when no commit intervenes. A raise moves the threshold by
-                    exactly ``THR_STEP`` and each weight by one step factor at most, an
-                    update moves a weight and keeps the threshold, and a commit sets
-                    ``COMMIT_DONE`` and ``ACT_FREQ``, leaves ``RESTORE`` and restarts with a
-                    Gram capture no earlier than ``FREEZE_FRAMES`` after the swap. The pulse
-                    bank in force flips, ``CFR_EFF`` stays constant through the next pair,
-                    and that pair is judged on the rule (``adapt_release_raise``,
-                    ``adapt_release_weight``, ``adapt_release_commit``).
-``adapt_delay``     One 4.8 Msym/s carrier at 0 MHz, whose flat correlation peak can put
-                    ``l*`` inside the lag range while the plant delays beyond it.
-                    ``PLANT_DELAY`` 98 or 97 (delay 32.4 or 33.4) and then 163 or 164 (delay
-                    -32.6 or -33.6), with a new stimulus for each try, up to 24 tries per
-                    side, ``STEP_ONLY``. Every rejection must be CORR with reason 5. The
-                    accepted capture at each side must read ``ADP_DELAY`` 0x1FFF or 0xE000
-                    (8191/256 or -8192/256), and its aligned memory must equal
-                    the cubic interpolation of the raw memory at that delay within 2 LSB, with
-                    every tap inside the recorded samples. The step is a check point.
-``adapt_solve``     A white real stream of two amplitudes (0.35 and 0.12 of full scale), so
-                    that the seven orders of each tap span two columns, an integer plant
-                    latency of 130.0, the amplifier's 1 dB compression at 0.7 and ``LAMBDA``
-                    written as zero (floor 2^-9). One
-                    ``STEP_ONLY`` step. ``SOLVE_FAIL`` must stay zero and clear, because
-                    every pivot of the regularized system is at least ``lambda``, and the
-                    step is a check point.
-``adapt_bypass``    ``DPD_BYPASS`` set 2048 slots into a Gram capture and, later, into an
-                    evaluation capture with a trial active. Each capture must be finished,
-                    counted once in ``REJ_BYPASS`` with no other reject counter moving,
-                    reported as reason 4 in ``ADP_STAT`` and set ``CAP_REJECT``, and the
-                    engine must then stay idle. The Gram case leaves ``ITER`` unchanged. The
-                    trial case must count one ``RESTORE`` and leave ``ROLLBACK``, ``ACCEPT``
-                    and ``h`` unchanged, because a mode change ended the trial. In between,
-                    bypass is cleared 15, 7, 3 and 1 edges before a frame start. A capture
-                    that then holds a bypassed slot must be rejected for reason 4 and
-                    retried one frame later without an ``ITER`` advance, and one that does
-                    not must go on to the alignment.
-``adapt_capread``   One ``STEP_ONLY`` step. From the solve on, ``CAP_DATA`` is read back to
-                    back, each read starting in the cycle after the last one ends, until
-                    one is accepted. Every refused read must leave the index at 0, and the
-                    accepted ones must follow without a refusal and read the engine idle.
-                    The ``u``, aligned and raw memories are then read back to back, two
-                    reads past each end and two with memory select 3, which must read zero.
-                    Every ``CAP_DATA`` transfer must have 1 to 4 wait states. The back-to-back
-                    words must equal the memories read again with random idle cycles at the
-                    step check point, which are checked against the stimulus and the plant.
-``adapt_passes``    ``PLANT_DELAY`` 159 (delay -28.6) and a stimulus of one period per frame: a
-                    flat prefix of 0.02 of full scale over the first 1400 slots, so that
-                    the coarse correlation peak falls at any lag, then a 2 MHz real tone at
-                    0.25 of full scale, which the fit follows far from the delay. One
-                    ``STEP_ONLY`` step per try, with a new tone phase, up to 12 tries, until
-                    a capture needs four passes and clamps a step at -4096. The testbench
-                    works the alignment of section 7.2 of the specification from the ``u``
-                    and raw memories in real arithmetic, which gives the passes and steps.
-                    ``ADP_DELAY`` must lie within 132/256 of it, because the fractional
-                    delay of a flat peak depends on the precision of the magnitudes. A
-                    capture that settles in fewer passes must read the plant's delay
-                    within 0.15 sample, and one that takes four must end nearer the plant's
-                    delay than its first pass. The step is a check point.
-``adapt_sample``    ``STEP_ONLY`` enabled half a frame before a frame start ``F``, and a
-                    ``CAP_QUAL`` write placed to complete at an exact edge, timed by a read
-                    with no idle cycle. ``GAIN_MIN`` raised to 1.0, above the receiver gain
-                    of 0.71, at edge ``F+400`` must reject that capture for reason 6 with
-                    no ``ITER`` advance. After a stop, ``GAIN_MIN`` restored to 0.5 at edge
-                    ``F+401`` of the next such capture must still reject it, and a later
-                    capture must be accepted and solved, one ``REJ_GAIN`` and one ``ITER``
-                    later. The engine must show that capture in progress right after each
-                    write, and the raw memory must place the solved capture after ``F``.
-                    The step is a check point.
-``adapt_cfg_edge``  Band-limited complex Gaussian noise (0.2 of the sample rate wide, 3,000
-                    LSB rms), ``FRAME_LOG2`` 10, ``CAP_CFG`` 128 and ``CTRL`` 0x31 written
-                    half a frame before a frame start ``F``. Four cases, each run twice from
-                    reset: ``PLANT_DELAY`` 140 and 116 written to complete at edge ``F+400``,
-                    140 written at ``F+401``, and no write. A ``STATE`` read just before the
-                    write must show 1 and one just after it 2. ``STATE`` is then read back to
-                    back around the edge at which the block takes the last raw sample
-                    ``f[CAP_DEPTH+87]`` of the delay the capture must use, edge
-                    ``F + 442 + PLANT_DELAY + CAP_DEPTH + 87``, and the first read that shows
-                    3 must be the first one whose first access cycle starts at or after
-                    that edge. The two runs of a case place a first access cycle on that
-                    edge and on the one before it, so together they fix the change to one
-                    edge. After the first run the engine is stopped, and the first and last
-                    four raw samples must equal the ADC values taken at the edges of that
-                    delay, and not all equal those of the delay the capture must not use
-                    (128 in the first two cases, 140 in the others).
-``adapt_align``     Four 9.6 Msym/s carriers at -0.06, -0.02, +0.02 and +0.06 of the
-                    sample rate, QPSK and 16-QAM in turn, fresh symbols, 5,000 LSB rms,
-                    CFR off, ``FSC_CFG`` 0x01000008, ``FRAME_LOG2`` 10 and every adaptation
-                    register at reset. A linear amplifier, and a receiver latency of 129
-                    to 132 samples plus a random fraction, a random phase and 0.6 LSB rms
-                    of noise. Continuous iterations until three trials are judged. Every
-                    reference and evaluation capture is marked, with its error power,
-                    input power and ``ADP_DELAY`` read once the engine leaves it, and the
-                    feedback port is recorded. The model check rebuilds each capture and
-                    requires its ``E`` within 1 % (a fifth of ``MARGIN``) of the error
-                    power where the fit step of the delay is zero (section 5 of
-                    "Villarrica-DPD reference model"). The last evaluation capture is a
-                    check point when no capture started after its judgement, and its
-                    memories read through ``CAP_DATA`` must equal the capture rebuilt.
-                    ``+NARROW`` sends one 9.6 Msym/s carrier at 0.01 to 0.06 of the
-                    sample rate either side of zero, 2,500 to 5,000 LSB rms
-                    (``adapt_align_narrow``).
-``adapt_gap_corr``  ``PLANT_DELAY`` 98, which puts the correlation peak beyond lag 63 as in
-                    ``adapt_reject``, ``CLIP_LIMIT`` 1, ``FRAME_LOG2`` 10 and ``STEP_ONLY``.
-                    Four Gram captures in turn: ``adc_valid`` low from raw index
-                    ``CAP_DEPTH + 82`` to 8 edges past the window, none, receiver overdrive
-                    (gain times 40) over the same edges, and none. Every disturbed sample lies
-                    after ``f[1102]``, the last one the coarse correlation reads. Each capture
-                    must add one count to exactly one reject counter, with that reason in
-                    ``ADP_STAT``, ``CAP_REJECT`` set, no Gram build, ``ITER`` at 0, and
-                    ``STATE.ENGINE`` at 2 in every poll until its last raw sample. The
-                    testbench then places the raw windows by the raw memory of the last
-                    capture and works out the reason of each capture from the ADC history and
-                    the input slots, with the coarse correlation of section 7.2, step 1. It
-                    must give GAP, CORR, CLIP and CORR, with the peak at lag 63 in all four,
-                    and the reasons counted must match. The results registers are read after
-                    every rejection and must keep their reset values (a ``reject`` check
-                    point). The test runs at ``CAP_DEPTH`` 4,096, 1,024 and 8,192
-                    (``adapt_gap_corr_1k``, ``adapt_gap_corr_8k``), so the end of the data
-                    the correlation reads lies at three distances from the last raw sample.
-``irq_sources``     Every ``STATUS`` bit that traffic can set, in turn: ``UNDERFLOW``,
-                    ``LIM_CLIP``, ``COMMIT_DONE``, ``UNSERVED`` (peak clusters),
-                    ``THR_RAISED`` (budgets of 1 %), ``SILENT`` (a carrier at 50 MHz),
-                    ``CAP_REJECT`` and ``REJ_LIMIT`` (receiver overdrive, ``REJECT_LIMIT``
-                    1), ``ROLLBACK`` and ``ITER_DONE`` (noise burst), ``ACCEPT`` and
-                    ``SWAP_DONE``. For each, ``irq`` is low with ``IRQ_EN`` clear, high with
-                    the bit enabled and low with only the clear bits enabled. Once the
-                    source has stopped, a write-one-to-clear drops the bit and ``irq``. A
-                    clear completing at edge ``F-1`` of the frame start that applies a
-                    commit must leave ``COMMIT_DONE`` set, as must clears during an
-                    underflow run and while the limiter clips every slot.
-``adapt_fresh``     The eight-carrier composite of fresh symbols from ``vl_stream``: classes
-                    2, 1, 0, 1, 1, 0, 1 and 2 at -40, -24, -15, -6, 5, 14, 23 and 39.5 MHz,
-                    QPSK and 16-QAM, budgets 5 % to 8 %, both CFR passes at a threshold of
-                    0.36, whose level sets the amplifier's 1 dB compression. Two judged
-                    trials from the identity set, at least one accepted and at least one
-                    pair judged on the rule, then a 0.5 dB gain drift and one more trial.
-                    The best window and the window after adaptation is stopped must each be
-                    at least 2 dB better than the identity set. ``+FULL`` gives the target
-                    runs of ``dv/cases/targets.txt``.
-``adapt_narrow``    One QPSK carrier of 9.6 Msym/s at 28.8 MHz on fresh symbols, with the
-                    pulse shaped over 32 symbols each side and CFR off. Up to eight judged
-                    trials, stopping at the first window at or below -45 dBc, which must be
-                    reached.
-``adapt_restore``   A noise burst first forces one judged rollback (``h`` 1, ``ROLLBACK`` 1,
-                    ``RESTORE`` 0). Then, each time with a trial active: DPD bypass set,
-                    ``ADAPT_EN`` cleared, a carrier commit, and a 3 dB drop of the stimulus
-                    inside the pair. Each must count one ``RESTORE``, leave ``ROLLBACK`` and
-                    ``h`` unchanged, end the trial and keep the committed bank and its
-                    set. After the power drop the four powers read back must show a pair
-                    repeated for a drive change.
-``adapt_collide``   ``CAP_DEPTH`` 1,024. A probe iteration finds the edges of five engine
-                    events (candidate write, trial swap, accept, rollback and the freeze
-                    rollback after ``ADAPT_EN`` is cleared) from back-to-back ``STATE``
-                    reads. Each case resets the block, replays the same iteration with the
-                    source and plant restarted, and lands the first access cycle of
-                    ``CMD.SWAP``, a coefficient write or ``CMD.COMMIT`` on each edge from 6
-                    before the event to the event edge. The outcome (``pslverr``,
-                    ``ACCEPT``, ``ROLLBACK``, ``RESTORE``, ``h`` and the committed set) must
-                    be that of section 9 of the interface specification for a request
-                    before the event, then switch once to that for the event, and never
-                    switch back. ``adapt_collide_full`` of ``dv/cases/targets.txt``
-                    (``+WIDE``) covers 7 edges before to 1 after.
-==================  ==============================================================================
+====================  ==============================================================================
+Test                  Stimulus and checks
+====================  ==============================================================================
+``adapt_step``        ``STEP_ONLY`` with ``ADAPT_CONT`` clear. One capture, one step, then the
+                      engine must stay idle for three frames. ``ITER`` 1, no accept, rollback
+                      or failed solve, ``ITER_DONE`` set, bank 0 still committed and the
+                      identity set. ``adapt_step_low`` runs it with ``+LOW_DRIVE``, a stimulus
+                      peaking at 0.15 of full scale into the same amplifier drive, which
+                      weakens the higher orders. ``adapt_step_sing`` (``+NARROW``) replaces
+                      the four carriers with one 4.8 Msym/s carrier at 0 MHz, whose
+                      neighbouring memory taps are nearly equal, so the Gram matrix is close
+                      to singular. ``adapt_step_offc`` takes one 9.6 Msym/s carrier at
+                      28.8 MHz instead.
+``adapt_loop``        Two judged trials from the identity set. At least one accepted, ACPR
+                      at least 2 dB better than with the identity set, and, when the first
+                      trial was accepted, ``E_r/P_r`` of the last trial below that of the
+                      first.
+``adapt_clip``        Overdrive on the receiver from the start. ``REJ_CLIP`` counts every
+                      capture with reason 1, ``REJ_LIMIT`` stays clear after ``REJECT_LIMIT``
+                      rejections and is set after one more, with ``irq``, while ``ITER``
+                      stays 0 and ``ITER_DONE`` clear. Then overdrive during a trial only:
+                      rolled back with both reasons of ``ADP_STAT`` at 1 and ``h`` at 1,
+                      and ``ITER`` one higher with ``ITER_DONE`` set.
+``adapt_rollback``    Single iterations. A noise burst on the first three evaluation
+                      captures forces three rollbacks, with ``ROLLBACK``, ``h`` and the
+                      iteration count of ``ADP_STAT`` at 1, 2 and 3. The fourth is accepted
+                      and clears both. Each candidate is checked with the ``h`` of its
+                      solve, which shows the step halving, and each evaluation capture is
+                      a check point.
+``adapt_mode``        DPD bypass set with a trial active: the trial is rolled back before
+                      the engine is idle, no capture starts and ``REJ_BYPASS`` stays for
+                      four frames, and adaptation resumes when bypass is cleared.
+                      ``ADAPT_EN`` cleared in the Gram build, and again with a trial active.
+``adapt_host``        Coefficient writes and ``CMD.SWAP`` against every bank state: refused
+                      while the engine runs, with ``ADAPT_EN`` set, on the committed and the
+                      trial bank, and swaps of an engine-written bank. One host word makes
+                      the engine's candidate swappable. An engine write clears a bank's
+                      host-loaded flag. Writes tried right after ``ADAPT_EN`` is cleared are
+                      accepted only once ``STATE`` shows the engine idle.
+``adapt_uflow``       A pause of 8 slots, 1,024 slots after the frame start, in the evaluation
+                      capture. ``REJ_UFLOW`` and ``ROLLBACK`` count one, and both reasons
+                      of ``ADP_STAT`` are 3.
+``adapt_freeze``      CFR enabled with the four carriers, and ``CMD.COMMIT`` while the Gram
+                      capture runs. No capture until ``FREEZE_FRAMES`` frames after the
+                      applying frame start, the abandoned iteration is not counted, and
+                      an iteration completes after it.
+``adapt_gap``         CFR on the four carriers at threshold 0.33 with ``FSC_CFG`` and
+                      ``FSC_THR`` at their reset values (controller enabled), and
+                      ``adc_valid`` low for 8 edges, 2,000 edges into the raw window of the
+                      reference capture. ``REJ_GAP`` counts one with reason 2, no trial is
+                      swapped in, and the retried pair is judged.
+                      ``CFR_EFF``, read with every ``STATE`` poll, must not change from the
+                      last read in state 7 to the end of state 8. Changes between the
+                      rejection and the retry are counted, which shows the hold released.
+``adapt_build``       ``DPD_ORDER`` 3 and 9, ``DPD_MEMORY`` 1 and 6, ``CAP_DEPTH`` 1,024 and
+                      8,192, and ``DPD_ORDER`` 9 with ``DPD_MEMORY`` 6 (``adapt_ord3``,
+                      ``adapt_ord9``, ``adapt_mem1``, ``adapt_mem6``, ``adapt_cap1k``,
+                      ``adapt_cap8k``, ``adapt_max``), with ``PLANT_DELAY`` 100 and a latency
+                      of 117.7. One checked step, then one judged iteration.
+``adapt_reject``      One ``STEP_ONLY`` step at ``PLANT_DELAY`` 124 (delay 6.4), a check point.
+                      Then the receiver phase turns by 40 degrees and ``PLANT_DELAY`` 98
+                      against the plant latency of 130.4 puts the correlation peak at lag
+                      65.4, beyond the lag range. Gram captures are rejected until
+                      ``REJ_CORR`` moves, with reason 5 in ``ADP_STAT`` and ``CAP_REJECT``
+                      set. Then ``PLANT_DELAY`` 128 and ``GAIN_MIN`` 1.0, above the receiver
+                      gain of 0.71, until ``REJ_GAIN`` moves with reason 6. No other reject
+                      counter moves in either phase, no Gram build starts, no trial is
+                      swapped in and ``ITER`` stays 1. ``ADP_GINV`` and ``ADP_DELAY`` are
+                      read at every poll of both phases and with the engine idle after each,
+                      and must hold the values of the step's capture (a ``reject`` check
+                      point after each phase). Then one iteration at ``CAPTURE_INTERVAL`` 4,
+                      with the receiver gain halved, below the reset ``GAIN_MIN``, for its
+                      reference and then its evaluation capture, and the phase and latency
+                      moved by 40 degrees and 2 samples from the capture before. The rejected
+                      reference capture must be retried as a reference capture with no trial,
+                      and of the counts and ``ADP_STAT`` only ``REJ_GAIN`` and the reason (6)
+                      may change. The evaluation capture must end in one rollback with both
+                      reasons 6 and ``h`` 1. From each accepted capture to the end of the
+                      rejection after it, ``ADP_GINV`` and ``ADP_DELAY`` must hold that
+                      capture's values, which are checked against the plant (a ``held`` and
+                      a ``reject`` check point). The four powers are read with them and must
+                      hold their values from the step's check point, except that
+                      ``ADP_EREF`` and ``ADP_PREF`` take those of the accepted reference
+                      capture. ``ITER`` and ``ITER_DONE`` (cleared at the Gram build) stay
+                      through the rejected reference capture and advance at the failed
+                      evaluation. A further iteration is judged and ends with ``ITER`` two
+                      higher and the trial reason still 6, and its evaluation capture is a
+                      check point.
+``adapt_power``       One iteration. The stimulus drops by 3 dB once the trial is swapped in,
+                      between the reference and the evaluation capture. The pair must be
+                      repeated from the reference capture with the trial ended, ``ROLLBACK``
+                      and ``ACCEPT`` unchanged and ``h`` 0, and ``ADP_PTRIAL`` must show the
+                      drop against ``ADP_PREF``. ``ITER`` must stay and ``ITER_DONE`` stay
+                      clear. The repeated pair is then judged, and ``ITER`` advances by one
+                      with ``ITER_DONE`` set.
+``adapt_halve``       Single iterations with a noise burst on ten evaluation captures.
+                      ``ROLLBACK`` and the iteration count of ``ADP_STAT`` follow each
+                      round, and ``h`` rises to 8 and stays there. The last candidate is
+                      checked with ``h`` 8, and the number of coefficients that ``h`` 9 would
+                      change is written as a figure.
+``reset_adapt``       Single iterations, with a reset as soon as ``STATE.ENGINE`` shows the Gram
+                      capture, the alignment, the Gram build, the solve, the candidate write
+                      (polled back to back from the solve) and the evaluation capture with a
+                      trial active. After each reset, a transfer in the first cycle, every reset
+                      value and ``RESTORE``, and an engine that stays idle for a frame. Every
+                      restart must begin with a Gram capture. The last iteration is judged,
+                      its evaluation capture is a check point, and its candidate is checked
+                      against the identity set with ``h`` 0.
+``adapt_release``     CFR on the four carriers, ``CAPTURE_INTERVAL`` 4 and an ``adc_valid``
+                      gap in the reference capture, so that the hold is released for three
+                      frame starts before the retry. Run three times: budgets of 1 % and
+                      ``THR_STEP`` 32 (a threshold raise is waiting), budgets of 20 % (a
+                      weight update is waiting), and the controller off with a commit that
+                      moves carrier 0 by 1.5 MHz right after the rejection. The first change
+                      of ``CFR_EFF`` after the rejection must fall at a frame start after it
+                      and before the retry's frame start, which must be four frames after the
+                      rejected one when no commit intervenes. A raise moves the threshold by
+                      exactly ``THR_STEP`` and each weight by one step factor at most, an
+                      update moves a weight and keeps the threshold, and a commit sets
+                      ``COMMIT_DONE`` and ``ACT_FREQ``, leaves ``RESTORE`` and restarts with a
+                      Gram capture no earlier than ``FREEZE_FRAMES`` after the swap. The pulse
+                      bank in force flips, ``CFR_EFF`` stays constant through the next pair,
+                      and that pair is judged on the rule (``adapt_release_raise``,
+                      ``adapt_release_weight``, ``adapt_release_commit``).
+``adapt_delay``       One 4.8 Msym/s carrier at 0 MHz, whose flat correlation peak can put
+                      ``l*`` inside the lag range while the plant delays beyond it.
+                      ``PLANT_DELAY`` 98 or 97 (delay 32.4 or 33.4) and then 163 or 164 (delay
+                      -32.6 or -33.6), with a new stimulus for each try, up to 24 tries per
+                      side, ``STEP_ONLY``. Every rejection must be CORR with reason 5. The
+                      accepted capture at each side must read ``ADP_DELAY`` 0x1FFF or 0xE000
+                      (8191/256 or -8192/256), and its aligned memory must equal
+                      the cubic interpolation of the raw memory at that delay within 2 LSB, with
+                      every tap inside the recorded samples. The step is a check point.
+``adapt_solve``       A white real stream of two amplitudes (0.35 and 0.12 of full scale), so
+                      that the seven orders of each tap span two columns, an integer plant
+                      latency of 130.0, the amplifier's 1 dB compression at 0.7 and ``LAMBDA``
+                      written as zero (floor 2^-9). One
+                      ``STEP_ONLY`` step. ``SOLVE_FAIL`` must stay zero and clear, because
+                      every pivot of the regularized system is at least ``lambda``, and the
+                      step is a check point.
+``adapt_bypass``      ``DPD_BYPASS`` set 2048 slots into a Gram capture and, later, into an
+                      evaluation capture with a trial active. Each capture must be finished,
+                      counted once in ``REJ_BYPASS`` with no other reject counter moving,
+                      reported as reason 4 in ``ADP_STAT`` and set ``CAP_REJECT``, and the
+                      engine must then stay idle. The Gram case leaves ``ITER`` unchanged. The
+                      trial case must count one ``RESTORE`` and leave ``ROLLBACK``, ``ACCEPT``
+                      and ``h`` unchanged, because a mode change ended the trial. In between,
+                      bypass is cleared 15, 7, 3 and 1 edges before a frame start. A capture
+                      that then holds a bypassed slot must be rejected for reason 4 and
+                      retried one frame later without an ``ITER`` advance, and one that does
+                      not must go on to the alignment.
+``adapt_capread``     One ``STEP_ONLY`` step. From the solve on, ``CAP_DATA`` is read back to
+                      back, each read starting in the cycle after the last one ends, until
+                      one is accepted. Every refused read must leave the index at 0, and the
+                      accepted ones must follow without a refusal and read the engine idle.
+                      The ``u``, aligned and raw memories are then read back to back, two
+                      reads past each end and two with memory select 3, which must read zero.
+                      Every ``CAP_DATA`` transfer must have 1 to 4 wait states. The back-to-back
+                      words must equal the memories read again with random idle cycles at the
+                      step check point, which are checked against the stimulus and the plant.
+``adapt_passes``      ``PLANT_DELAY`` 159 (delay -28.6) and a stimulus of one period per frame: a
+                      flat prefix of 0.02 of full scale over the first 1400 slots, so that
+                      the coarse correlation peak falls at any lag, then a 2 MHz real tone at
+                      0.25 of full scale, which the fit follows far from the delay. One
+                      ``STEP_ONLY`` step per try, with a new tone phase, up to 12 tries, until
+                      a capture needs four passes and clamps a step at -4096. The testbench
+                      works the alignment of section 7.2 of the specification from the ``u``
+                      and raw memories in real arithmetic, which gives the passes and steps.
+                      ``ADP_DELAY`` must lie within 132/256 of it, because the fractional
+                      delay of a flat peak depends on the precision of the magnitudes. A
+                      capture that settles in fewer passes must read the plant's delay
+                      within 0.15 sample, and one that takes four must end nearer the plant's
+                      delay than its first pass. The step is a check point.
+``adapt_sample``      ``STEP_ONLY`` enabled half a frame before a frame start ``F``, and a
+                      ``CAP_QUAL`` write placed to complete at an exact edge, timed by a read
+                      with no idle cycle. ``GAIN_MIN`` raised to 1.0, above the receiver gain
+                      of 0.71, at edge ``F+400`` must reject that capture for reason 6 with
+                      no ``ITER`` advance. After a stop, ``GAIN_MIN`` restored to 0.5 at edge
+                      ``F+401`` of the next such capture must still reject it, and a later
+                      capture must be accepted and solved, one ``REJ_GAIN`` and one ``ITER``
+                      later. The engine must show that capture in progress right after each
+                      write, and the raw memory must place the solved capture after ``F``.
+                      The step is a check point.
+``adapt_cfg_edge``    Band-limited complex Gaussian noise (0.2 of the sample rate wide, 3,000
+                      LSB rms), ``FRAME_LOG2`` 10, ``CAP_CFG`` 128 and ``CTRL`` 0x31 written
+                      half a frame before a frame start ``F``. Four cases, each run twice from
+                      reset: ``PLANT_DELAY`` 140 and 116 written to complete at edge ``F+400``,
+                      140 written at ``F+401``, and no write. A ``STATE`` read just before the
+                      write must show 1 and one just after it 2. ``STATE`` is then read back to
+                      back around the edge at which the block takes the last raw sample
+                      ``f[CAP_DEPTH+87]`` of the delay the capture must use, edge
+                      ``F + 442 + PLANT_DELAY + CAP_DEPTH + 87``, and the first read that shows
+                      3 must be the first one whose first access cycle starts at or after
+                      that edge. The two runs of a case place a first access cycle on that
+                      edge and on the one before it, so together they fix the change to one
+                      edge. After the first run the engine is stopped, and the first and last
+                      four raw samples must equal the ADC values taken at the edges of that
+                      delay, and not all equal those of the delay the capture must not use
+                      (128 in the first two cases, 140 in the others).
+``adapt_drain_edge``  The stimulus, frame length and ``CAP_CFG`` of ``adapt_cfg_edge``, with
+                      ``CTRL`` 0x51 (``STEP_ONLY``, ``ADAPT_CONT`` clear) written half a frame
+                      before a frame start ``F``. The Gram capture takes its last raw sample at
+                      edge ``E``, ``F + 4,753`` at ``PLANT_DELAY`` 128. A ``CTRL`` write that
+                      clears ``ADAPT_EN``, and in a second set of cases one that sets
+                      ``DPD_BYPASS``, completes at edge ``E-2``, ``E-1``, ``E`` or ``E+1``, so
+                      that the sequencer first sees the change at ``E-1``, ``E``, ``E+1`` or
+                      ``E+2``. Each case runs twice from reset, with eight back-to-back
+                      ``STATE`` reads on each side of the write, and the second run moves the
+                      reads after the write by one edge. A read whose first access cycle
+                      starts before ``E`` must show 2, the first one from ``E`` on must show 3
+                      and later ones 3 or idle, so the runs of the first two offsets fix the
+                      change to edge ``E``. The engine must then report idle with no other
+                      state between and stay idle for three frames. ``ITER``, ``ACCEPT``,
+                      ``ROLLBACK``, ``RESTORE`` (no trial is active), ``SOLVE_FAIL`` and
+                      ``REJ_BYPASS`` (bypass applies after the last recorded ``u`` slot) must
+                      stay 0 with their ``STATUS`` bits clear, ``h`` 0, the four powers at
+                      their reset values and bank 1 at zero. After the first run of a case the
+                      first and last four raw samples must equal the ADC values of that delay,
+                      as in ``adapt_cfg_edge``. ``ADP_GINV``, ``ADP_DELAY`` and the other reject
+                      counters are only written as figures, because the interface
+                      specification does not say whether a capture discarded after a mode
+                      change reports its gain and delay.
+``adapt_align``       Four 9.6 Msym/s carriers at -0.06, -0.02, +0.02 and +0.06 of the
+                      sample rate, QPSK and 16-QAM in turn, fresh symbols, 5,000 LSB rms,
+                      CFR off, ``FSC_CFG`` 0x01000008, ``FRAME_LOG2`` 10 and every adaptation
+                      register at reset. A linear amplifier, and a receiver latency of 129
+                      to 132 samples plus a random fraction, a random phase and 0.6 LSB rms
+                      of noise. Continuous iterations until three trials are judged. Every
+                      reference and evaluation capture is marked, with its error power,
+                      input power and ``ADP_DELAY`` read once the engine leaves it, and the
+                      feedback port is recorded. The model check rebuilds each capture and
+                      requires its ``E`` within 1 % (a fifth of ``MARGIN``) of the error
+                      power where the fit step of the delay is zero (section 5 of
+                      "Villarrica-DPD reference model"). The last evaluation capture is a
+                      check point when no capture started after its judgement, and its
+                      memories read through ``CAP_DATA`` must equal the capture rebuilt.
+                      ``+NARROW`` sends one 9.6 Msym/s carrier at 0.01 to 0.06 of the
+                      sample rate either side of zero, 2,500 to 5,000 LSB rms
+                      (``adapt_align_narrow``).
+``adapt_gap_corr``    ``PLANT_DELAY`` 98, which puts the correlation peak beyond lag 63 as in
+                      ``adapt_reject``, ``CLIP_LIMIT`` 1, ``FRAME_LOG2`` 10 and ``STEP_ONLY``.
+                      Four Gram captures in turn: ``adc_valid`` low from raw index
+                      ``CAP_DEPTH + 82`` to 8 edges past the window, none, receiver overdrive
+                      (gain times 40) over the same edges, and none. Every disturbed sample lies
+                      after ``f[1102]``, the last one the coarse correlation reads. Each capture
+                      must add one count to exactly one reject counter, with that reason in
+                      ``ADP_STAT``, ``CAP_REJECT`` set, no Gram build, ``ITER`` at 0, and
+                      ``STATE.ENGINE`` at 2 in every poll until its last raw sample. The
+                      testbench then places the raw windows by the raw memory of the last
+                      capture and works out the reason of each capture from the ADC history and
+                      the input slots, with the coarse correlation of section 7.2, step 1. It
+                      must give GAP, CORR, CLIP and CORR, with the peak at lag 63 in all four,
+                      and the reasons counted must match. The results registers are read after
+                      every rejection and must keep their reset values (a ``reject`` check
+                      point). The test runs at ``CAP_DEPTH`` 4,096, 1,024 and 8,192
+                      (``adapt_gap_corr_1k``, ``adapt_gap_corr_8k``), so the end of the data
+                      the correlation reads lies at three distances from the last raw sample.
+``irq_sources``       Every ``STATUS`` bit that traffic can set, in turn: ``UNDERFLOW``,
+                      ``LIM_CLIP``, ``COMMIT_DONE``, ``UNSERVED`` (peak clusters),
+                      ``THR_RAISED`` (budgets of 1 %), ``SILENT`` (a carrier at 50 MHz),
+                      ``CAP_REJECT`` and ``REJ_LIMIT`` (receiver overdrive, ``REJECT_LIMIT``
+                      1), ``ROLLBACK`` and ``ITER_DONE`` (noise burst), ``ACCEPT`` and
+                      ``SWAP_DONE``. For each, ``irq`` is low with ``IRQ_EN`` clear, high with
+                      the bit enabled and low with only the clear bits enabled. Once the
+                      source has stopped, a write-one-to-clear drops the bit and ``irq``. A
+                      clear completing at edge ``F-1`` of the frame start that applies a
+                      commit must leave ``COMMIT_DONE`` set, as must clears during an
+                      underflow run and while the limiter clips every slot.
+``adapt_fresh``       The eight-carrier composite of fresh symbols from ``vl_stream``: classes
+                      2, 1, 0, 1, 1, 0, 1 and 2 at -40, -24, -15, -6, 5, 14, 23 and 39.5 MHz,
+                      QPSK and 16-QAM, budgets 5 % to 8 %, both CFR passes at a threshold of
+                      0.36, whose level sets the amplifier's 1 dB compression. Two judged
+                      trials from the identity set, at least one accepted and at least one
+                      pair judged on the rule, then a 0.5 dB gain drift and one more trial.
+                      The best window and the window after adaptation is stopped must each be
+                      at least 2 dB better than the identity set. ``+FULL`` gives the target
+                      runs of ``dv/cases/targets.txt``.
+``adapt_narrow``      One QPSK carrier of 9.6 Msym/s at 28.8 MHz on fresh symbols, with the
+                      pulse shaped over 32 symbols each side and CFR off. Up to eight judged
+                      trials, stopping at the first window at or below -45 dBc, which must be
+                      reached.
+``adapt_restore``     A noise burst first forces one judged rollback (``h`` 1, ``ROLLBACK`` 1,
+                      ``RESTORE`` 0). Then, each time with a trial active: DPD bypass set,
+                      ``ADAPT_EN`` cleared, a carrier commit, and a 3 dB drop of the stimulus
+                      inside the pair. Each must count one ``RESTORE``, leave ``ROLLBACK`` and
+                      ``h`` unchanged, end the trial and keep the committed bank and its
+                      set. After the power drop the four powers read back must show a pair
+                      repeated for a drive change.
+``adapt_collide``     ``CAP_DEPTH`` 1,024. A probe iteration finds the edges of five engine
+                      events (candidate write, trial swap, accept, rollback and the freeze
+                      rollback after ``ADAPT_EN`` is cleared) from back-to-back ``STATE``
+                      reads. Each case resets the block, replays the same iteration with the
+                      source and plant restarted, and lands the first access cycle of
+                      ``CMD.SWAP``, a coefficient write or ``CMD.COMMIT`` on each edge from 6
+                      before the event to the event edge. The outcome (``pslverr``,
+                      ``ACCEPT``, ``ROLLBACK``, ``RESTORE``, ``h`` and the committed set) must
+                      be that of section 9 of the interface specification for a request
+                      before the event, then switch once to that for the event, and never
+                      switch back. ``adapt_collide_full`` of ``dv/cases/targets.txt``
+                      (``+WIDE``) covers 7 edges before to 1 after.
+====================  ==============================================================================
 
 The target runs of ``dv/cases/targets.txt`` are listed below.
 
@@ -1378,6 +1401,9 @@ trial
 capture setting written at F+400 and at     ``adapt_sample``
 F+401
 PLANT_DELAY written at F+400 and at F+401   ``adapt_cfg_edge``
+ADAPT_EN cleared, first seen at <edge>,     ``adapt_drain_edge``, where ``<edge>`` is ``E-1``,
+bypass entered, first seen at <edge>        ``E``, ``E+1`` or ``E+2`` and ``E`` takes the last
+                                            raw sample of the capture
 pair repeated after a power change          ``adapt_power``
 step halvings at the cap                    ``adapt_halve``
 reset in capture, alignment, Gram build,    ``reset_adapt``
