@@ -907,7 +907,10 @@ abandon the iteration in progress and roll back an active trial, which counts
 in ``RESTORE``. The engine
 reports idle only after that. A capture or Newton step already running is
 completed first and its result discarded, so the engine can take up to the
-length of a capture plus a Newton step to report idle. A rejection or solve
+length of a capture plus a Newton step to report idle. Meanwhile
+``STATE.ENGINE`` shows the states of that work as in section 7.5 (2, then 3
+for a Gram capture), and a discarded capture that passes its checks still
+reports its gain and delay (section 7.2). A rejection or solve
 failure of such discarded work is still counted, but the abandoned iteration
 does not advance ``ITER``. After a carrier commit, adaptation resumes by
 itself ``FREEZE_FRAMES`` frames after the pulse bank swap, with a fresh Gram

@@ -1704,8 +1704,7 @@
                              order, tap, value));
       end
 
-    // Whether a discarded capture reports its gain and delay is not stated,
-    // so they are only recorded
+    // gain and delay of the discarded capture, recorded only
     for (int reason = REASON_CLIP; reason <= REASON_GAIN; reason++)
       read_count(CNT_REJ_CLIP + reason - REASON_CLIP, rejects[reason]);
     reg_read(REG_ADP_GINV, ginv);
