@@ -796,6 +796,10 @@ Test                Stimulus and checks
                     four raw samples must equal the ADC values taken at the edges of that
                     delay, and not all equal those of the delay the capture must not use
                     (128 in the first two cases, 140 in the others).
+                    ``+DELAY_ENDS`` writes the ends of the field instead (0 and 1023 at
+                    ``F+400``, then 1023 and 0 at ``F+401``), whose correlation peaks lie
+                    outside the lag range (``adapt_cfg_edge_ends``). The delay the capture
+                    must not use is then 128, or the value written late.
 ``adapt_align``     Four 9.6 Msym/s carriers at -0.06, -0.02, +0.02 and +0.06 of the
                     sample rate, QPSK and 16-QAM in turn, fresh symbols, 5,000 LSB rms,
                     CFR off, ``FSC_CFG`` 0x01000008, ``FRAME_LOG2`` 10 and every adaptation
@@ -1378,6 +1382,8 @@ trial
 capture setting written at F+400 and at     ``adapt_sample``
 F+401
 PLANT_DELAY written at F+400 and at F+401   ``adapt_cfg_edge``
+PLANT_DELAY 0 and 1023 written at F+400     ``adapt_cfg_edge_ends``
+and at F+401
 pair repeated after a power change          ``adapt_power``
 step halvings at the cap                    ``adapt_halve``
 reset in capture, alignment, Gram build,    ``reset_adapt``

@@ -1302,21 +1302,39 @@
   localparam int  EDGE_NO_WRITE      = -1;
   localparam int  EDGE_UNSEEN        = -1000000;
 
+  localparam int  EDGE_DELAY_MIN     = 0;
+  localparam int  EDGE_DELAY_MAX     = 1023;    // PLANT_DELAY is CAP_CFG[9:0]
+
   // With the receiver latency of 130.4 the delays 116, 128 and 140 give d of
   // 14.4, 2.4 and -9.6, inside the lag range.
   localparam int  EDGE_WRITTEN[EDGE_CASES]  = '{140, 116, 140, EDGE_NO_WRITE};
   localparam int  EDGE_WRITE_AT[EDGE_CASES] = '{400, 400, 401, 400};   // edges after F
 
+  // Ends of the field, which give d of 130.4 and -892.6, outside the lag range
+  localparam int  EDGE_ENDS_WRITTEN[EDGE_CASES]  = '{EDGE_DELAY_MIN, EDGE_DELAY_MAX,
+                                                     EDGE_DELAY_MAX, EDGE_DELAY_MIN};
+  localparam int  EDGE_ENDS_WRITE_AT[EDGE_CASES] = '{400, 400, 401, 401};
+
+  int edge_written[EDGE_CASES]  = EDGE_WRITTEN;
+  int edge_write_at[EDGE_CASES] = EDGE_WRITE_AT;
+
   function string cfg_edge_name(int index);
-    if (EDGE_WRITTEN[index] == EDGE_NO_WRITE) return "no CAP_CFG write";
-    return $sformatf("CAP_CFG %0d at F+%0d", EDGE_WRITTEN[index], EDGE_WRITE_AT[index]);
+    if (edge_written[index] == EDGE_NO_WRITE) return "no CAP_CFG write";
+    return $sformatf("CAP_CFG %0d at F+%0d", edge_written[index], edge_write_at[index]);
   endfunction
 
   // A write completing before the sampling edge F + 401 applies to the capture
   function int cfg_edge_used(int index);
-    if (EDGE_WRITTEN[index] != EDGE_NO_WRITE && EDGE_WRITE_AT[index] < CAP_SAMPLE_EDGE)
-      return EDGE_WRITTEN[index];
+    if (edge_written[index] != EDGE_NO_WRITE && edge_write_at[index] < CAP_SAMPLE_EDGE)
+      return edge_written[index];
     return PLANT_DELAY_RESET;
+  endfunction
+
+  // The delay the capture must not use, to tell the raw samples apart
+  function int cfg_edge_other(int index);
+    if (cfg_edge_used(index) != PLANT_DELAY_RESET) return PLANT_DELAY_RESET;
+    if (edge_written[index] != EDGE_NO_WRITE) return edge_written[index];
+    return edge_written[0];
   endfunction
 
   // u[0] enters the actuator in the cycle from edge F + 400, and f[j] is the
@@ -1435,7 +1453,7 @@
   task cfg_edge_case(int index, int phase, output int low, output int high);
     int        frame_length = 1 << frame_log2;
     int        used = cfg_edge_used(index);
-    int        other = (used != PLANT_DELAY_RESET) ? PLANT_DELAY_RESET : EDGE_WRITTEN[0];
+    int        other = cfg_edge_other(index);
     int        frame;
     int        lead;
     int        target;
@@ -1454,21 +1472,25 @@
     measure_call_lead(lead);
 
     // STATE, the CAP_CFG write or a read of it, STATE
-    target = frame + EDGE_WRITE_AT[index];
+    target = frame + edge_write_at[index];
     transfer_at(1'b0, REG_STATE, '0, target - EDGE_READ_SPACING, lead, what, value);
     note_state(value, master.done_edge);
     if (int'(value[STATE_ENGINE+:4]) != ENGINE_WAIT)
       tb_error($sformatf("%s: STATE.ENGINE %0d at edge F+%0d, expected 1 before the capture",
                          what, value[STATE_ENGINE+:4], master.done_edge - EDGE_READ_SAMPLE - frame));
-    if (EDGE_WRITTEN[index] == EDGE_NO_WRITE) begin
+    if (edge_written[index] == EDGE_NO_WRITE) begin
       transfer_at(1'b0, REG_CAP_CFG, '0, target, lead, what, value);
       if (value != 32'(PLANT_DELAY_RESET))
         tb_error($sformatf("%s: CAP_CFG reads %08x, written %08x", what, value,
                            PLANT_DELAY_RESET));
     end else begin
-      transfer_at(1'b1, REG_CAP_CFG, 32'(EDGE_WRITTEN[index]), target, lead, what, value);
-      if (master.done_edge == target)
-        cover_hit($sformatf("PLANT_DELAY written at F+%0d", EDGE_WRITE_AT[index]));
+      transfer_at(1'b1, REG_CAP_CFG, 32'(edge_written[index]), target, lead, what, value);
+      if (master.done_edge == target) begin
+        cover_hit($sformatf("PLANT_DELAY written at F+%0d", edge_write_at[index]));
+        if (edge_written[index] == EDGE_DELAY_MIN || edge_written[index] == EDGE_DELAY_MAX)
+          cover_hit($sformatf("PLANT_DELAY %0d written at F+%0d", edge_written[index],
+                              edge_write_at[index]));
+      end
     end
     transfer_at(1'b0, REG_STATE, '0, target + EDGE_READ_SPACING, lead, what, value);
     note_state(value, master.done_edge);
@@ -1517,6 +1539,10 @@
     int high[EDGE_PHASES];
     int latest_two;
     int earliest_three;
+    if ($test$plusargs("DELAY_ENDS")) begin
+      edge_written = EDGE_ENDS_WRITTEN;
+      edge_write_at = EDGE_ENDS_WRITE_AT;
+    end
     cfg_edge_setup();
     for (int index = 0; index < EDGE_CASES; index++) begin
       for (int phase = 0; phase < EDGE_PHASES; phase++) begin
