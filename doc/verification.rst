@@ -796,6 +796,10 @@ Test                  Stimulus and checks
                       four raw samples must equal the ADC values taken at the edges of that
                       delay, and not all equal those of the delay the capture must not use
                       (128 in the first two cases, 140 in the others).
+                      ``+DELAY_ENDS`` writes the ends of the field instead (0 and 1023 at
+                      ``F+400``, then 1023 and 0 at ``F+401``), whose correlation peaks lie
+                      outside the lag range (``adapt_cfg_edge_ends``). The delay the capture
+                      must not use is then 128, or the value written late.
 ``adapt_drain_edge``  The stimulus, frame length and ``CAP_CFG`` of ``adapt_cfg_edge``, with
                       ``CTRL`` 0x51 (``STEP_ONLY``, ``ADAPT_CONT`` clear) written half a frame
                       before a frame start ``F``. The Gram capture takes its last raw sample at
@@ -1403,6 +1407,8 @@ trial
 capture setting written at F+400 and at     ``adapt_sample``
 F+401
 PLANT_DELAY written at F+400 and at F+401   ``adapt_cfg_edge``
+PLANT_DELAY 0 and 1023 written at F+400     ``adapt_cfg_edge_ends``
+and at F+401
 ADAPT_EN cleared, first seen at <edge>,     ``adapt_drain_edge``, where ``<edge>`` is ``E-1``,
 bypass entered, first seen at <edge>        ``E``, ``E+1`` or ``E+2`` and ``E`` takes the last
                                             raw sample of the capture
