@@ -384,8 +384,9 @@ Checker               Bound to          Rules
                                         bits, ``irq`` and counters
 ``vl_cap_chk``        ``vl_cap``        one capture at a time with one end, cycle and pass bounds,
                                         one end of recording per capture, in the cycle of the last
-                                        raw sample of the ``PLANT_DELAY`` sampled at its start, one
-                                        correlator run per capture and none left at its end,
+                                        raw sample of the ``PLANT_DELAY`` sampled at its start,
+                                        exactly one correlator start per capture, before the end
+                                        of recording, and no run left at its end,
                                         each delay step and the final delay from the fitted step,
                                         the final pass last, a second final pass only after a gain
                                         miss and at the same delay, the reported gain that of the
@@ -397,6 +398,8 @@ Checker               Bound to          Rules
 ``vl_nwt_solve_chk``  ``vl_nwt_solve``  solve handshake and cycle bound, reads and writes in range,
                                         every step entry written once and none after a failed
                                         solve, accumulator and pass hazards
+``vl_cap_corr_chk``   ``vl_cap_corr``   a start only while idle, idle with no done from the cycle
+                                        after a stop
 ``vl_ram_rows_chk``   ``vl_ram_rows``   no write and read of one macro row in the same cycle
 ====================  ================  ==============================================================
 

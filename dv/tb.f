@@ -14,6 +14,7 @@ dv/checkers/vl_seq_chk.sv
 dv/checkers/vl_cap_chk.sv
 dv/checkers/vl_nwt_chk.sv
 dv/checkers/vl_nwt_solve_chk.sv
+dv/checkers/vl_cap_corr_chk.sv
 dv/checkers/vl_ram_rows_chk.sv
 dv/checkers/vl_bind.sv
 dv/checkers/vl_bind_ports.sv

@@ -35,4 +35,6 @@ bind vl_nwt vl_nwt_chk #(
 
 bind vl_nwt_solve vl_nwt_solve_chk #(.NUM_COLS(NUM_COLS)) u_solve_chk (.*);
 
+bind vl_cap_corr vl_cap_corr_chk #(.IDLE_STATE(CORR_IDLE)) u_corr_chk (.*);
+
 bind vl_ram_rows vl_ram_rows_chk #(.ADDR_W(ADDR_W)) u_rows_chk (.*);

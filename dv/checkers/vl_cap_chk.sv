@@ -431,6 +431,7 @@ module vl_cap_chk #(
   // recording. It must be idle when the capture ends, or the next start
   // would be lost and a late done taken for the next capture's.
   logic chk_corr_run;
+  int   chk_corr_starts;
 
   always_ff @(posedge clk) begin
     if (!rst_n) chk_corr_run <= 1'b0;
@@ -438,9 +439,24 @@ module vl_cap_chk #(
     else if (corr_done || cap_corr_stop) chk_corr_run <= 1'b0;
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || seq_cap_start) chk_corr_starts <= 0;
+    else if (cap_corr_go) chk_corr_starts <= chk_corr_starts + 1;
+  end
+
   a_corr_start :
   assert property (@(posedge clk) disable iff (!rst_n) cap_corr_go |-> cap_busy && !chk_corr_run)
   else $error("correlator started while it runs or outside a capture");
+
+  a_corr_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_corr_go |-> (chk_corr_starts == 0) && (chk_rec_ends == 0))
+  else $error("correlator started twice in a capture, or after the end of recording");
+
+  a_corr_ran :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cap_done || cap_reject) |-> (chk_corr_starts == 1))
+  else $error("capture ended with %0d correlator starts", chk_corr_starts);
 
   a_corr_done :
   assert property (@(posedge clk) disable iff (!rst_n) corr_done |-> chk_corr_run)
