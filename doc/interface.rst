@@ -865,8 +865,9 @@ capture slot, 2 capturing, 3 aligning, 4 building the Gram matrix, 5 solving,
 6 writing the candidate, 7 reference capture, 8 evaluation capture and 9
 judging. A capture of frame start ``F`` moves the state from 1 to 2, 7 or 8
 at edge ``F + 400``, as ``u[0]`` enters the actuator (section 7.1). A Gram
-capture moves on to 3 in the cycle after its last raw feedback sample is
-recorded, and a reference or evaluation capture shows 7 or 8 until it ends.
+capture moves on to 3 at the edge that takes its last raw feedback sample
+from the ADC port, and a reference or evaluation capture shows 7 or 8 until
+it ends.
 
 A rejected capture counts by reason and sets ``CAP_REJECT``. A rejected Gram
 or reference capture is retried at the next permitted frame start, and a
