@@ -58,7 +58,9 @@ module vl_ram_rows #(
       // hits the row and the read address otherwise. A write and a read may
       // therefore act in one cycle only in different rows. The write port
       // should be driven from registers, so that its row decode stays
-      // shallow, because it selects the address of every row.
+      // shallow, because it selects the address of every row. Unlike the
+      // flop array, a later write to the row of the last read changes
+      // rd_data, so the reader must take rd_data in the cycle after its read.
       wire [   RAM_FULL_AW-1:0] ram_wr_addr;
       wire [   RAM_FULL_AW-1:0] ram_rd_addr;
       wire [     RAM_ROW_W-1:0] ram_wr_row;
