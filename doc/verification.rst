@@ -2021,7 +2021,7 @@ of the synthesized netlist and the start-from-X check are separate targets
 The cells, area, slacks and equivalence result of each unit are given with
 the measured results ("Villarrica-DPD", section 4). One ``make pnr`` call on
 a clean clone of the current RTL (``PNR_PARALLEL=4``, ``JOBS=2``) laid out
-all eight units in 21 minutes beside a ``make targets`` run. Every unit met
+all eight units in 7 minutes, partly beside ``make gls``. Every unit met
 setup, hold, recovery and removal at both corners, routed with no DRC
 violation and was proved equal to its RTL. A layout of ``vl_fsc`` with the
 reset timed had missed WC setup by 17.1 ps on the path from
