@@ -944,39 +944,6 @@
   // ==========================================================================
   // iter_cycles: edges between successive ITER advances, waits included
   // ==========================================================================
-  // Gaussian noise keeps the bins within a two-sided width of band times the
-  // sample rate and is scaled back to rms. The period stays WHITE_LENGTH, so
-  // the loop adds no step.
-  function void band_limit(real band, real rms);
-    real spectrum_re[] = new[WHITE_LENGTH];
-    real spectrum_im[] = new[WHITE_LENGTH];
-    real power = 0.0;
-    real gain;
-    int  edge_bin = int'($floor(band * real'(WHITE_LENGTH) / 2.0));
-    shortint band_i[] = new[WHITE_LENGTH];
-    shortint band_q[] = new[WHITE_LENGTH];
-    foreach (spectrum_re[n]) begin
-      spectrum_re[n] = real'(source.stream_i[n]);
-      spectrum_im[n] = real'(source.stream_q[n]);
-    end
-    fft(spectrum_re, spectrum_im, 1'b0);
-    foreach (spectrum_re[k]) begin
-      int signed_bin = (k < WHITE_LENGTH / 2) ? k : k - WHITE_LENGTH;
-      if (signed_bin > edge_bin || signed_bin < -edge_bin) begin
-        spectrum_re[k] = 0.0;
-        spectrum_im[k] = 0.0;
-      end
-    end
-    fft(spectrum_re, spectrum_im, 1'b1);
-    foreach (spectrum_re[n]) power += spectrum_re[n] ** 2 + spectrum_im[n] ** 2;
-    gain = rms / $sqrt(power / real'(WHITE_LENGTH) + 1.0e-30);
-    foreach (band_i[n]) begin
-      band_i[n] = saturate16(round_real(gain * spectrum_re[n]));
-      band_q[n] = saturate16(round_real(gain * spectrum_im[n]));
-    end
-    source.load(band_i, band_q);
-  endfunction
-
   // White Gaussian input looped every WHITE_LENGTH slots, so that every
   // capture records the same samples. CFR stays off. +BAND limits the noise
   // to that fraction of the sample rate, and +RMS sets its level in LSB.
@@ -988,8 +955,8 @@
     real     rms = WHITE_RMS * 32768.0;
     void'($value$plusargs("BAND=%f", band));
     void'($value$plusargs("RMS=%f", rms));
-    load_gaussian(WHITE_LENGTH, rms);
-    if (band < 1.0) band_limit(band, rms);
+    if (band < 1.0) load_band_noise(WHITE_LENGTH, band, rms, peak);
+    else load_gaussian(WHITE_LENGTH, rms);
     stream_i = source.stream_i;
     stream_q = source.stream_q;
     peak = peak_amplitude(stream_i, stream_q, PEAK_PROBABILITY);

@@ -1344,8 +1344,9 @@
     return frame + CAP_FRAME_LEAD + CAP_ACT_TO_DAC - CAP_RAW_LEAD + delay + EDGE_TAKEN + index;
   endfunction
 
-  // Complex Gaussian noise built bin by bin, so that the loop has no step
-  function void load_band_noise(output real peak);
+  // Complex Gaussian noise of length samples built bin by bin, so that the
+  // loop has no step, within a two-sided width of band times the sample rate
+  function void load_band_noise(int length, real band, real rms, output real peak);
     real     spectrum_re[];
     real     spectrum_im[];
     shortint noise_i[];
@@ -1356,24 +1357,24 @@
     real     angle;
     real     draw;
     int      signed_bin;
-    spectrum_re = new[EDGE_NOISE_LENGTH];
-    spectrum_im = new[EDGE_NOISE_LENGTH];
-    noise_i = new[EDGE_NOISE_LENGTH];
-    noise_q = new[EDGE_NOISE_LENGTH];
+    spectrum_re = new[length];
+    spectrum_im = new[length];
+    noise_i = new[length];
+    noise_q = new[length];
     foreach (spectrum_re[k]) begin
-      signed_bin = (k < EDGE_NOISE_LENGTH / 2) ? k : k - EDGE_NOISE_LENGTH;
+      signed_bin = (k < length / 2) ? k : k - length;
       if (signed_bin < 0) signed_bin = -signed_bin;
       draw = stimulus_rng.uniform();
       if (draw < 1.0e-300) draw = 1.0e-300;
       radius = $sqrt(-2.0 * $ln(draw));
       angle = 2.0 * PI * stimulus_rng.uniform();
-      if (2.0 * real'(signed_bin) > EDGE_NOISE_BAND * real'(EDGE_NOISE_LENGTH)) radius = 0.0;
+      if (2.0 * real'(signed_bin) > band * real'(length)) radius = 0.0;
       spectrum_re[k] = radius * $cos(angle);
       spectrum_im[k] = radius * $sin(angle);
     end
     fft(spectrum_re, spectrum_im, 1'b1);
     foreach (spectrum_re[n]) power += spectrum_re[n] ** 2 + spectrum_im[n] ** 2;
-    gain = EDGE_NOISE_RMS / $sqrt(power / real'(EDGE_NOISE_LENGTH) + 1.0e-30);
+    gain = rms / $sqrt(power / real'(length) + 1.0e-30);
     foreach (noise_i[n]) begin
       noise_i[n] = saturate16(round_real(gain * spectrum_re[n]));
       noise_q[n] = saturate16(round_real(gain * spectrum_im[n]));
@@ -1384,7 +1385,7 @@
 
   task cfg_edge_setup();
     real peak;
-    load_band_noise(peak);
+    load_band_noise(EDGE_NOISE_LENGTH, EDGE_NOISE_BAND, EDGE_NOISE_RMS, peak);
     plant.set_peak_level(peak);
     plant.receiver.set_latency(PLANT_LATENCY);
     plant.enabled = 1'b1;
