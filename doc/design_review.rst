@@ -424,4 +424,13 @@ R7-8    With the shorter captures, 4 of the 26        low        None in the des
         symbols of its 130 MHz carrier that align in             intervals and first advance are still judged
         two passes, so it no longer shows four
         passes on every capture
+R7-9    A second correlator start after the first     medium     The capture checker counts starts per capture   planted bugs in copies of the tree,
+        run ended, or a correlator that ignores its              and requires one before the end of recording,   outside the suite: a second start at the
+        stop, fired no checker rule, because the run             and a correlator checker holds a start to idle  default depth and a correlator that
+        was tracked from the capture unit's commands             and a stop to its next cycle                    ignores its stop, each caught by the new
+                                                                                                                 rules
+R7-10   The row RAM repeats the padding, row decode,  low        None. Rows built from the single-port wrapper   known issue in the README
+        read-row register and read mux of the                    add a select flop and a gate per row to the
+        single-port and 1R1W wrappers                            read path, and a shared module changes the
+                                                                 netlist of every unit
 ======  ============================================  =========  ==============================================  ==========================================
