@@ -481,6 +481,9 @@ Test                Stimulus and checks
 ``limiter``         Four carriers at rms 0.15 with ``LIMIT`` at 0.3. The magnitude bound is
                     checked, ``LIM_CLIP`` must stay constant in DPD bypass, and
                     ``STATUS.LIM_CLIP`` is set.
+``bypass_lim``      Four carriers with gaps, a random set and ``LIMIT`` at 0.18, which ``u``
+                    and ``v`` both exceed often. ``DPD_BYPASS`` is toggled eight times.
+                    ``LIM_CLIP`` must hold in bypass and grow in every limited stretch.
 ``cfr1``            One QPSK carrier at 9.6 Msym/s and rms 0.2, threshold 0.26, frames of
                     1,024 slots. The output must have fewer samples above the threshold
                     than the input.
@@ -1359,8 +1362,9 @@ shadow write refused while COMMIT_PEND      every commit
 write refused: <reason>                     ``regs``, ``commit``, ``coef``, ``adapt_host``
 read refused: <reason>                      ``regs``, ``coef``, ``params``
 coefficient bank loaded, host swap          ``coef``, ``bypass``, ``params``
-bypass on and off in traffic                ``bypass``, ``limiter``, ``soak``
+bypass on and off in traffic                ``bypass``, ``limiter``, ``bypass_lim``, ``soak``
 limiter clip                                ``limiter``
+bypass toggled with the limiter clipping    ``bypass_lim``
 unserved peak in pass 1 and in pass 2       ``cluster``, ``recommit``, ``thresh_edge``
 generators exhausted                        ``cluster``
 peaks served from pulse bank 0              ``recommit``

@@ -898,6 +898,74 @@ class vl_tests extends vl_env;
   endtask
 
   // --------------------------------------------------------------------------
+  // bypass_lim: DPD bypass toggled with the limiter clipping a random set
+  // --------------------------------------------------------------------------
+  // The limit lies below both u and v often enough that nearly every stretch
+  // of a few dozen slots holds a clip, so the output right after each bypass
+  // switch tells the limiter setting apart as well as the bypass.
+  task test_bypass_lim();
+    real       mhz[4] = '{-38.0, -14.0, 12.0, 34.0};
+    vl_carrier carrier;
+    int        limit = 5898;  // 0.18 of full scale, 1.2 times the rms
+    real       level = real'(limit) * 1.001 + 4.0;
+    bit        on = 1'b0;
+    bit [31:0] clips_before;
+    bit [31:0] clips_after = '0;
+    bit [31:0] clips;
+    for (int c = 0; c < 4; c++) begin
+      carrier = new(mhz[c], c % 3, c % 2 == 0, 0);
+      modulator.add(carrier);
+    end
+    load_stream(34000, 0.15);
+    source.set_gaps(10, 2);
+    start_test(28000);
+
+    install_random_set();
+    reg_write(REG_LIM_CFG, 32'(limit));
+    write_ctrl_bit(CTRL_LIM_EN, 1'b1);
+    monitor.bound_magnitude(master.done_edge + SWITCH_AFTER + 1, OPEN_END, level);
+    run_until(4000);
+
+    for (int toggle = 0; toggle < 8; toggle++) begin
+      on = !on;
+      set_bypass(on);
+      if (!on) begin
+        monitor.bound_magnitude(master.done_edge + SWITCH_AFTER + 1, OPEN_END, level);
+        run_slots(test_rng.range(2000, 2800));
+        continue;
+      end
+
+      // LIM_CLIP held in bypass
+      monitor.bound_close(master.done_edge - SWITCH_BEFORE);
+      run_slots(DAC_OFFSET + SWITCH_AFTER + COUNT_SETTLE);
+      reg_read(counter_addr(CNT_LIM_CLIP), clips_before);
+      if (clips_before <= clips_after)
+        tb_error($sformatf("LIM_CLIP %0d after a limited stretch, %0d before it", clips_before,
+                           clips_after));
+      run_slots(test_rng.range(1500, 2000));
+      reg_read(counter_addr(CNT_LIM_CLIP), clips_after);
+      if (clips_after != clips_before)
+        tb_error($sformatf("LIM_CLIP moved from %0d to %0d in DPD bypass", clips_before,
+                           clips_after));
+    end
+    run_until(28000);
+
+    // exact count with the source paused
+    source.paused = 1'b1;
+    run_slots(DAC_OFFSET + COUNT_SETTLE + 200);
+    reg_read(counter_addr(CNT_LIM_CLIP), clips);
+    tb_note($sformatf("LIM_CLIP %0d", clips));
+    if (clips <= clips_after)
+      tb_error($sformatf("LIM_CLIP %0d after the last limited stretch, %0d before it", clips,
+                         clips_after));
+    else cover_hit("bypass toggled with the limiter clipping");
+    reg_check(REG_STATUS, 32'h1 << ST_LIM_CLIP, 32'h1 << ST_LIM_CLIP, "STATUS.LIM_CLIP");
+    source.paused = 1'b0;
+    min_exact_outputs = 8000;
+    min_bounded_outputs = 8000;
+  endtask
+
+  // --------------------------------------------------------------------------
   // act_full_scale: one term of full-scale products, a[2][0] then a[K][M-1]
   // --------------------------------------------------------------------------
   // Output of a constant input through the single coefficient a[order][*],
@@ -1582,6 +1650,7 @@ class vl_tests extends vl_env;
       "coef":        test_coef();
       "limiter":     test_limiter();
       "bypass":      test_bypass();
+      "bypass_lim":  test_bypass_lim();
       "act_full_scale": test_act_full_scale();
       "underflow":   test_underflow();
       "regs":        test_regs();
