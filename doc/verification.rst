@@ -2050,7 +2050,10 @@ Each draw takes half of a file's rows from lines that the script classes as
 control logic and half from datapath lines, the odd row going to control,
 which left 23 control and 14 datapath rows. A last draw with ``--kind data``
 took nine datapath rows (M40 to M48) from the units short of them, so the
-table holds 23 rows of each kind. Rows are only appended, and
+draws gave 23 rows of each kind. M49 comes from no draw. It lengthens the
+limiter enable and level line of the actuator by 36 stages, so the limiter
+switches 36 slots after the bypass of the same write, which only
+``bypass_lim`` shows. Rows are only appended, and
 a row leaves the table only when it does not build or its line is gone, which
 is why M10 and M30 are missing. When edits above a line move it, the run
 follows the old text as long as it is unique in the file. The rows are listed
@@ -2105,6 +2108,7 @@ M45   ``vl_cap_corr.v``       data      ``+`` to ``-``        ``adapt_step``    
 M46   ``vl_cap_farrow.v``     data      ``1'b0`` to ``1'b1``  ``unit:vl_cap_farrow_tb``  yes
 M47   ``vl_nwt_solve_seq.v``  data      ``+`` to ``-``        ``adapt_step``             yes
 M48   ``vl_nwt.v``            data      ``-`` to ``+``        ``adapt_halve``            yes
+M49   ``vl_act.v``            control   ``-`` to ``+``        ``bypass_lim``             yes
 ====  ======================  ========  ====================  =========================  ===========
 
 A row is killed when its test fails, the cycle watchdog of the testbench
@@ -2127,6 +2131,6 @@ testbench ``vl_cap_farrow_tb`` checks every aligned sample and every fit sum
 of the pass exactly against a reference computed in the testbench from the
 specification, and kills it.
 
-Of the 46 rows, 42 are run and 4 are not. The count of killed rows from the
+Of the 47 rows, 43 are run and 4 are not. The count of killed rows from the
 ``make mutants`` run of CI on the release commit is given with the measured
 results ("Villarrica-DPD", section 4).
