@@ -824,13 +824,23 @@ class vl_tests extends vl_env;
   // --------------------------------------------------------------------------
   // limiter: limit below the peaks, bypass in the middle
   // --------------------------------------------------------------------------
+  // LIM_CLIP read after the settle and again after the hold, in DPD bypass
+  task lim_clip_held(int settle, int hold, output bit [31:0] count);
+    bit [31:0] later;
+    run_slots(settle);
+    reg_read(counter_addr(CNT_LIM_CLIP), count);
+    run_slots(hold);
+    reg_read(counter_addr(CNT_LIM_CLIP), later);
+    if (later != count)
+      tb_error($sformatf("LIM_CLIP moved from %0d to %0d in DPD bypass", count, later));
+  endtask
+
   task test_limiter();
     real       mhz[4] = '{-40.0, -12.0, 10.0, 36.0};
     vl_carrier carrier;
     int        limit = 9830;
     real       level = real'(limit) * 1.001 + 4.0;
-    bit [31:0] clips_before;
-    bit [31:0] clips_after;
+    bit [31:0] clips;
     for (int c = 0; c < 4; c++) begin
       carrier = new(mhz[c], c % 3, c % 2 == 1, 0);
       modulator.add(carrier);
@@ -847,14 +857,8 @@ class vl_tests extends vl_env;
 
     set_bypass(1'b1);
     monitor.bound_close(master.done_edge - SWITCH_BEFORE);
-    run_slots(2000);
-    reg_read(counter_addr(CNT_LIM_CLIP), clips_before);
-    run_slots(2500);
-    reg_read(counter_addr(CNT_LIM_CLIP), clips_after);
-    if (clips_before == 0) tb_error("LIM_CLIP is zero with a limit below the peaks");
-    if (clips_after != clips_before)
-      tb_error($sformatf("LIM_CLIP moved from %0d to %0d in DPD bypass", clips_before,
-                         clips_after));
+    lim_clip_held(2000, 2500, clips);
+    if (clips == 0) tb_error("LIM_CLIP is zero with a limit below the peaks");
     cover_hit("limiter clip");
 
     set_bypass(1'b0);
@@ -909,8 +913,7 @@ class vl_tests extends vl_env;
     int        limit = 5898;  // 0.18 of full scale, 1.2 times the rms
     real       level = real'(limit) * 1.001 + 4.0;
     bit        on = 1'b0;
-    bit [31:0] clips_before;
-    bit [31:0] clips_after = '0;
+    bit [31:0] clips_before = '0;
     bit [31:0] clips;
     for (int c = 0; c < 4; c++) begin
       carrier = new(mhz[c], c % 3, c % 2 == 0, 0);
@@ -935,18 +938,12 @@ class vl_tests extends vl_env;
         continue;
       end
 
-      // LIM_CLIP held in bypass
       monitor.bound_close(master.done_edge - SWITCH_BEFORE);
-      run_slots(DAC_OFFSET + SWITCH_AFTER + COUNT_SETTLE);
-      reg_read(counter_addr(CNT_LIM_CLIP), clips_before);
-      if (clips_before <= clips_after)
-        tb_error($sformatf("LIM_CLIP %0d after a limited stretch, %0d before it", clips_before,
-                           clips_after));
-      run_slots(test_rng.range(1500, 2000));
-      reg_read(counter_addr(CNT_LIM_CLIP), clips_after);
-      if (clips_after != clips_before)
-        tb_error($sformatf("LIM_CLIP moved from %0d to %0d in DPD bypass", clips_before,
-                           clips_after));
+      lim_clip_held(DAC_OFFSET + SWITCH_AFTER + COUNT_SETTLE, test_rng.range(1500, 2000), clips);
+      if (clips <= clips_before)
+        tb_error($sformatf("LIM_CLIP %0d after a limited stretch, %0d before it", clips,
+                           clips_before));
+      clips_before = clips;
     end
     run_until(28000);
 
@@ -955,9 +952,9 @@ class vl_tests extends vl_env;
     run_slots(DAC_OFFSET + COUNT_SETTLE + 200);
     reg_read(counter_addr(CNT_LIM_CLIP), clips);
     tb_note($sformatf("LIM_CLIP %0d", clips));
-    if (clips <= clips_after)
+    if (clips <= clips_before)
       tb_error($sformatf("LIM_CLIP %0d after the last limited stretch, %0d before it", clips,
-                         clips_after));
+                         clips_before));
     else cover_hit("bypass toggled with the limiter clipping");
     reg_check(REG_STATUS, 32'h1 << ST_LIM_CLIP, 32'h1 << ST_LIM_CLIP, "STATUS.LIM_CLIP");
     source.paused = 1'b0;
