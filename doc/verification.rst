@@ -2052,8 +2052,9 @@ which left 23 control and 14 datapath rows. A last draw with ``--kind data``
 took nine datapath rows (M40 to M48) from the units short of them, so the
 draws gave 23 rows of each kind. M49 comes from no draw. It lengthens the
 limiter enable and level line of the actuator by 36 stages, so the limiter
-switches 36 slots after the bypass of the same write, which only
-``bypass_lim`` shows. Rows are only appended, and
+switches 36 slots after the bypass of the same write. With it applied,
+every other test of the list passed in the simulator and ``bypass_lim``
+fails. Rows are only appended, and
 a row leaves the table only when it does not build or its line is gone, which
 is why M10 and M30 are missing. When edits above a line move it, the run
 follows the old text as long as it is unique in the file. The rows are listed
